@@ -1,0 +1,2 @@
+rtl/mem/ak_mem_id_lists.sv
+rtl/mem/ak_mem_channel.sv

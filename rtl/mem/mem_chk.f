@@ -1,0 +1,3 @@
+rtl/mem/ak_mem_id_lists_chk.sv
+rtl/mem/ak_mem_channel_chk.sv
+rtl/mem/ak_mem_bind.sv
