@@ -1,0 +1,35 @@
+// Checker bind for the atomic unit.
+bind ak_amo_unit ak_amo_unit_chk #(
+    .QUEUE_DEPTH  (QueueDepth),
+    .FORWARD_SLOTS(ForwardSlots)
+) u_ak_amo_unit_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .issue_valid      (amo.issue_valid),
+    .issue_ready      (amo.issue_ready),
+    .issue            (amo.issue),
+    .done_valid       (amo.done_valid),
+    .line_rd_req_valid(line_rd.req_valid),
+    .line_rd_req_ready(line_rd.req_ready),
+    .line_rd_req_entry(line_rd.req_entry),
+    .line_rd_rsp_valid(line_rd.rsp_valid),
+    .line_wr_valid    (line_wr.valid),
+    .line_wr_ready    (line_wr.ready),
+    .line_wr_entry    (line_wr.entry),
+    .line_wr_data     (line_wr.data),
+    .old_value_valid  (old_value.valid),
+    .old_value_ready  (old_value.ready),
+    .old_value_rsp    (old_value.rsp),
+    .hold_valid       (hold_valid_q),
+    .read_valid       (read_valid_q),
+    .read_forward     (read_issue_q.forward),
+    .read_line        (read_issue_q.line),
+    .merge_hit        (merge_hit),
+    .forward_hit      (forward_hit),
+    .exec_valid       (exec_valid_q),
+    .exec_line        (exec_info_q.id.line),
+    .merge_valid      (merge_valid_q),
+    .queue_push_ready (queue_push_ready),
+    .queue_count      (queue_count),
+    .slots_used       (slots_used_q)
+);
