@@ -1,0 +1,214 @@
+// Flat-port wrapper around the request tracker for the cocotb testbench.
+module tb_tracker
+  import ak_pkg::*;
+#(
+    parameter int unsigned TRACKERS = 256
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // CONFIGURATION
+    input logic [EntryWidth:0] quota_max0,
+    input logic [EntryWidth:0] quota_max1,
+    input logic [EntryWidth:0] internal_reserve,
+
+    // LANES
+    input  logic [NumLanes-1:0]                      alloc_valid,
+    output logic [NumLanes-1:0]                      alloc_ready,
+    output logic [NumLanes-1:0][     EntryWidth-1:0] alloc_entry,
+    input  logic [NumLanes-1:0][                1:0] alloc_source,
+    input  logic [NumLanes-1:0][   HostTagWidth-1:0] alloc_tag,
+    input  logic [NumLanes-1:0][                3:0] alloc_op,
+    input  logic [NumLanes-1:0][  LineAddrWidth-1:0] alloc_line,
+    input  logic [NumLanes-1:0][LineOffsetWidth-1:0] alloc_offset,
+    input  logic [NumLanes-1:0][                3:0] alloc_amo_op,
+    input  logic [NumLanes-1:0][                1:0] alloc_amo_size,
+    input  logic [NumLanes-1:0]                      alloc_poison,
+    input  logic [NumLanes-1:0]                      fill_valid,
+    input  logic [NumLanes-1:0][     EntryWidth-1:0] fill_entry,
+
+    // MEMORY COMMANDS
+    output logic [NumMemChannels-1:0]                    rd_valid,
+    input  logic [NumMemChannels-1:0]                    rd_ready,
+    output logic [NumMemChannels-1:0][   EntryWidth-1:0] rd_entry,
+    output logic [NumMemChannels-1:0][LineAddrWidth-1:0] rd_line,
+    output logic [NumMemChannels-1:0]                    wr_valid,
+    input  logic [NumMemChannels-1:0]                    wr_ready,
+    output logic [NumMemChannels-1:0][   EntryWidth-1:0] wr_entry,
+    output logic [NumMemChannels-1:0][LineAddrWidth-1:0] wr_line,
+    output logic [NumMemChannels-1:0]                    wr_poison,
+
+    // MEMORY COMPLETIONS
+    input logic [NumMemChannels-1:0]                 cpl_rd_valid,
+    input logic [NumMemChannels-1:0][EntryWidth-1:0] cpl_rd_entry,
+    input logic [NumMemChannels-1:0]                 cpl_rd_poison,
+    input logic [NumMemChannels-1:0]                 cpl_rd_error,
+    input logic [NumMemChannels-1:0]                 cpl_wr_valid,
+    input logic [NumMemChannels-1:0][EntryWidth-1:0] cpl_wr_entry,
+    input logic [NumMemChannels-1:0]                 cpl_wr_error,
+
+    // ATOMIC UNIT
+    output logic                       amo_issue_valid,
+    input  logic                       amo_issue_ready,
+    output logic [     EntryWidth-1:0] amo_issue_entry,
+    output logic [                1:0] amo_issue_source,
+    output logic [   HostTagWidth-1:0] amo_issue_tag,
+    output logic [  LineAddrWidth-1:0] amo_issue_line,
+    output logic [LineOffsetWidth-1:0] amo_issue_offset,
+    output logic [                3:0] amo_issue_op,
+    output logic [                1:0] amo_issue_size,
+    output logic                       amo_issue_line_poison,
+    output logic                       amo_issue_forward,
+    input  logic                       amo_done_valid,
+    input  logic [     EntryWidth-1:0] amo_done_entry,
+    input  logic                       amo_done_wrote,
+    input  logic                       amo_done_poison,
+
+    // RESPONSES
+    output logic [NumLanes-1:0]                   rsp_valid,
+    input  logic [NumLanes-1:0]                   rsp_ready,
+    output logic [NumLanes-1:0][             1:0] rsp_source,
+    output logic [NumLanes-1:0][HostTagWidth-1:0] rsp_tag,
+    output logic [NumLanes-1:0][             1:0] rsp_kind,
+    output logic [NumLanes-1:0][ErrCodeWidth-1:0] rsp_code,
+    output logic [NumLanes-1:0][  EntryWidth-1:0] rsp_entry,
+    output logic [NumLanes-1:0]                   rsp_poison,
+    output logic [NumLanes-1:0][             1:0] rsp_state,
+
+    // ERROR LOG
+    output logic                     elog_valid,
+    input  logic                     elog_ready,
+    output logic [ErrClassWidth-1:0] elog_class,
+    output logic [              1:0] elog_source,
+    output logic [ HostTagWidth-1:0] elog_tag,
+    output logic [HostAddrWidth-1:0] elog_addr,
+    output logic                     elog_lost,
+
+    // STATUS
+    output logic init_done,
+    output logic idle,
+    output logic evt_atomic,
+    output logic evt_mem_read,
+    output logic evt_mem_write
+);
+
+  cfg_t cfg;
+
+  ak_alloc_if alloc[NumLanes] ();
+  ak_mem_cmd_if rd_cmd[NumMemChannels] ();
+  ak_mem_cmd_if wr_cmd[NumMemChannels] ();
+  ak_mem_cpl_if cpl[NumMemChannels] ();
+  ak_amo_if amo ();
+  ak_rsp_if response[NumLanes] ();
+  ak_elog_if elog ();
+
+  // CONFIGURATION
+  always_comb begin
+    cfg                  = '0;
+    cfg.quota_max[0]     = quota_max0;
+    cfg.quota_max[1]     = quota_max1;
+    cfg.internal_reserve = internal_reserve;
+  end
+
+  // LANES AND RESPONSES
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    assign alloc[lane].valid           = alloc_valid[lane];
+    assign alloc[lane].req.source      = source_e'(alloc_source[lane]);
+    assign alloc[lane].req.tag         = alloc_tag[lane];
+    assign alloc[lane].req.op          = trk_op_e'(alloc_op[lane]);
+    assign alloc[lane].req.line        = alloc_line[lane];
+    assign alloc[lane].req.offset      = alloc_offset[lane];
+    assign alloc[lane].req.amo_op      = amo_op_e'(alloc_amo_op[lane]);
+    assign alloc[lane].req.amo_size    = amo_size_e'(alloc_amo_size[lane]);
+    assign alloc[lane].req.poison      = alloc_poison[lane];
+    assign alloc[lane].req.has_data    = alloc_op[lane] == 4'(TrkWr);
+    assign alloc[lane].req.has_operand = alloc_op[lane] == 4'(TrkAtomic);
+    assign alloc[lane].fill_valid      = fill_valid[lane];
+    assign alloc[lane].fill_entry      = fill_entry[lane];
+    assign alloc_ready[lane]           = alloc[lane].ready;
+    assign alloc_entry[lane]           = alloc[lane].entry;
+
+    assign response[lane].ready        = rsp_ready[lane];
+    assign rsp_valid[lane]             = response[lane].valid;
+    assign rsp_source[lane]            = response[lane].rsp.source;
+    assign rsp_tag[lane]               = response[lane].rsp.tag;
+    assign rsp_kind[lane]              = response[lane].rsp.kind;
+    assign rsp_code[lane]              = response[lane].rsp.code;
+    assign rsp_entry[lane]             = response[lane].rsp.entry;
+    assign rsp_poison[lane]            = response[lane].rsp.poison;
+    assign rsp_state[lane]             = response[lane].rsp.state;
+  end
+
+  // MEMORY
+  for (genvar channel = 0; channel < NumMemChannels; channel++) begin : g_channel
+    assign rd_cmd[channel].ready  = rd_ready[channel];
+    assign rd_valid[channel]      = rd_cmd[channel].valid;
+    assign rd_entry[channel]      = rd_cmd[channel].entry;
+    assign rd_line[channel]       = rd_cmd[channel].line;
+    assign wr_cmd[channel].ready  = wr_ready[channel];
+    assign wr_valid[channel]      = wr_cmd[channel].valid;
+    assign wr_entry[channel]      = wr_cmd[channel].entry;
+    assign wr_line[channel]       = wr_cmd[channel].line;
+    assign wr_poison[channel]     = wr_cmd[channel].poison;
+
+    assign cpl[channel].rd_valid  = cpl_rd_valid[channel];
+    assign cpl[channel].rd_entry  = cpl_rd_entry[channel];
+    assign cpl[channel].rd_poison = cpl_rd_poison[channel];
+    assign cpl[channel].rd_error  = cpl_rd_error[channel];
+    assign cpl[channel].wr_valid  = cpl_wr_valid[channel];
+    assign cpl[channel].wr_entry  = cpl_wr_entry[channel];
+    assign cpl[channel].wr_error  = cpl_wr_error[channel];
+  end
+
+  // ATOMIC UNIT
+  assign amo.issue_ready       = amo_issue_ready;
+  assign amo.done_valid        = amo_done_valid;
+  assign amo.done.entry        = amo_done_entry;
+  assign amo.done.wrote        = amo_done_wrote;
+  assign amo.done.poison       = amo_done_poison;
+  assign amo_issue_valid       = amo.issue_valid;
+  assign amo_issue_entry       = amo.issue.entry;
+  assign amo_issue_source      = amo.issue.source;
+  assign amo_issue_tag         = amo.issue.tag;
+  assign amo_issue_line        = amo.issue.line;
+  assign amo_issue_offset      = amo.issue.offset;
+  assign amo_issue_op          = amo.issue.op;
+  assign amo_issue_size        = amo.issue.size;
+  assign amo_issue_line_poison = amo.issue.line_poison;
+  assign amo_issue_forward     = amo.issue.forward;
+
+  // ERROR LOG
+  assign elog.ready            = elog_ready;
+  assign elog_valid            = elog.valid;
+  assign elog_class            = elog.entry.class_id;
+  assign elog_source           = elog.entry.source;
+  assign elog_tag              = elog.entry.tag;
+  assign elog_addr             = elog.entry.addr;
+  assign elog_lost             = elog.lost;
+
+  ak_tracker #(
+      .TRACKERS(TRACKERS)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .alloc0       (alloc[0]),
+      .alloc1       (alloc[1]),
+      .rd_cmd0      (rd_cmd[0]),
+      .rd_cmd1      (rd_cmd[1]),
+      .wr_cmd0      (wr_cmd[0]),
+      .wr_cmd1      (wr_cmd[1]),
+      .cpl0         (cpl[0]),
+      .cpl1         (cpl[1]),
+      .amo          (amo),
+      .rsp0         (response[0]),
+      .rsp1         (response[1]),
+      .elog         (elog),
+      .init_done    (init_done),
+      .idle         (idle),
+      .evt_atomic   (evt_atomic),
+      .evt_mem_read (evt_mem_read),
+      .evt_mem_write(evt_mem_write)
+  );
+
+endmodule

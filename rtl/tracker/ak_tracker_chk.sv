@@ -1,0 +1,279 @@
+// Assertions on the tracker handshakes, chains, queues and free list.
+module ak_tracker_chk
+  import ak_pkg::*, ak_tracker_pkg::*;
+#(
+    parameter  int unsigned TRACKERS   = 256,
+    localparam int unsigned IndexWidth = $clog2(TRACKERS),
+    localparam int unsigned CountWidth = EntryWidth + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg,    // quota and reserve fields only
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ALLOCATION
+    input logic       [  NumLanes-1:0]                 alloc_valid,
+    input logic       [  NumLanes-1:0]                 alloc_ready,
+    input alloc_req_t [  NumLanes-1:0]                 alloc_req,
+    input logic       [  NumLanes-1:0]                 offer_valid,
+    input logic       [  NumLanes-1:0][EntryWidth-1:0] offer_entry,
+    input logic       [  NumLanes-1:0][CountWidth-1:0] lane_count,
+    input logic       [CountWidth-1:0]                 free_count,
+
+    // ENTRIES AND CHAINS
+    input logic [      TRACKERS-1:0]                 entry_valid,
+    input logic [      TRACKERS-1:0]                 entry_head,
+    input logic [      NumLanes-1:0][  TRACKERS-1:0] cam_match,
+    input logic [      NumLanes-1:0]                 cam_stage_valid,
+    input logic [      NumLanes-1:0]                 link_valid,
+    input logic [      NumLanes-1:0]                 link_head,
+    input logic [      NumLanes-1:0][EntryWidth-1:0] link_prev,
+    input logic [NumRetirePorts-1:0]                 retire_valid,
+    input logic [NumRetirePorts-1:0][EntryWidth-1:0] retire_entry,
+    input logic [NumRetirePorts-1:0]                 wake_valid,
+    input logic [NumRetirePorts-1:0][EntryWidth-1:0] wake_entry,
+
+    // QUEUES
+    input logic [NumPushPorts-1:0]                 push_valid,
+    input logic [NumPushPorts-1:0][EntryWidth-1:0] push_entry,
+    input logic [   NumQueues-1:0][CountWidth-1:0] queue_count,
+
+    // COMPLETIONS
+    input logic [NumMemChannels-1:0] read_done_valid,
+    input logic [NumMemChannels-1:0][EntryWidth-1:0] read_done_entry,
+    input logic [NumMemChannels-1:0] write_done_valid,
+    input logic [NumMemChannels-1:0][EntryWidth-1:0] write_done_entry,
+    input logic amo_done_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [EntryWidth-1:0] amo_done_entry,  // upper bits zero below 256 entries
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // OUTPUT HANDSHAKES
+    input logic [NumMemChannels-1:0]                    read_valid,
+    input logic [NumMemChannels-1:0]                    read_ready,
+    input logic [NumMemChannels-1:0][   EntryWidth-1:0] read_entry,
+    input logic [NumMemChannels-1:0][LineAddrWidth-1:0] read_line,
+    input logic [NumMemChannels-1:0]                    write_valid,
+    input logic [NumMemChannels-1:0]                    write_ready,
+    input logic [NumMemChannels-1:0][   EntryWidth-1:0] write_entry,
+    input logic [NumMemChannels-1:0][LineAddrWidth-1:0] write_line,
+    input logic [NumMemChannels-1:0]                    write_poison,
+
+    input logic       amo_valid,
+    input logic       amo_ready,
+    input amo_issue_t amo_issue,
+    input logic       forward_valid,
+
+    input logic [NumLanes-1:0] response_valid,
+    input logic [NumLanes-1:0] response_ready,
+    input rsp_t [NumLanes-1:0] response,
+
+    input logic        elog_valid,
+    input logic        elog_ready,
+    input elog_entry_t elog_entry,
+
+    input logic idle
+);
+
+  logic [NumLanes-1:0] link_prev_retiring;
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      link_prev_retiring[lane] = 1'b0;
+      for (int port = 0; port < NumRetirePorts; port++) begin
+        if (retire_valid[port] && retire_entry[port] == link_prev[lane]) begin
+          link_prev_retiring[lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // LANE PROTOCOL
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    lane_holds_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[lane] && !alloc_ready[lane] |=>
+        alloc_valid[lane] && $stable(
+        alloc_req[lane]
+    ));
+
+    offered_entry_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        offer_valid[lane] |-> !entry_valid[IndexWidth'(offer_entry[lane])]);
+
+    quota_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[lane] && alloc_ready[lane] |-> lane_count[lane] < cfg.quota_max[lane]);
+
+    reserve_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[lane] && alloc_ready[lane] |->
+        free_count > cfg.internal_reserve + CountWidth'(lane));
+
+    host_operations_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[lane] |-> alloc_req[lane].op inside {TrkRd, TrkWr, TrkAtomic});
+
+    one_tail_per_line :
+    assert property (@(posedge clk) disable iff (!rst_n) cam_stage_valid[lane] |-> $onehot0(
+        cam_match[lane]
+    ));
+
+    link_behind_living_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        link_valid[lane] && !link_head[lane] |->
+        entry_valid[IndexWidth'(link_prev[lane])] && !link_prev_retiring[lane]);
+  end
+
+  distinct_offers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &offer_valid |-> offer_entry[0] != offer_entry[1]);
+
+  free_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count <= CountWidth'(TRACKERS));
+
+  idle_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) idle == (entry_valid == '0));
+
+  // RETIREMENT AND WAKE-UP
+  logic [NumRetirePorts-1:0] retire_woken;
+
+  always_comb begin
+    for (int port = 0; port < NumRetirePorts; port++) begin
+      retire_woken[port] = 1'b0;
+      for (int waker = 0; waker < NumRetirePorts; waker++) begin
+        if (wake_valid[waker] && wake_entry[waker] == retire_entry[port]) begin
+          retire_woken[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NumRetirePorts; port++) begin : g_retire
+    // The cascade retires an entry in the cycle it is woken.
+    retire_only_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retire_valid[port] |->
+        entry_valid[IndexWidth'(retire_entry[port])] &&
+        (entry_head[IndexWidth'(retire_entry[port])] ||
+         (port == CascadePort && retire_woken[port])));
+
+    wake_only_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wake_valid[port] |->
+        entry_valid[IndexWidth'(wake_entry[port])] && !entry_head[IndexWidth'(wake_entry[port])]);
+
+    for (genvar other = port + 1; other < NumRetirePorts; other++) begin : g_other
+      retire_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          retire_valid[port] && retire_valid[other] |-> retire_entry[port] != retire_entry[other]);
+    end
+  end
+
+  // QUEUES
+  for (genvar port = 0; port < NumPushPorts; port++) begin : g_push
+    push_valid_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push_valid[port] |-> entry_valid[IndexWidth'(push_entry[port])]);
+
+    for (genvar other = port + 1; other < NumPushPorts; other++) begin : g_other
+      push_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          push_valid[port] && push_valid[other] |-> push_entry[port] != push_entry[other]);
+    end
+  end
+
+  for (genvar queue = 0; queue < NumQueues; queue++) begin : g_queue
+    queue_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_count[queue] <= CountWidth'(TRACKERS));
+  end
+
+  // COMPLETIONS
+  for (genvar channel = 0; channel < NumMemChannels; channel++) begin : g_completion
+    read_done_for_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_done_valid[channel] |-> entry_valid[IndexWidth'(read_done_entry[channel])]);
+
+    write_done_for_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_done_valid[channel] |-> entry_valid[IndexWidth'(write_done_entry[channel])]);
+  end
+
+  amo_done_for_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_done_valid |-> entry_valid[IndexWidth'(amo_done_entry)]);
+
+  // OUTPUT HANDSHAKES
+  for (genvar channel = 0; channel < NumMemChannels; channel++) begin : g_command
+    read_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_valid[channel] && !read_ready[channel] |=>
+        read_valid[channel] && $stable(
+        read_entry[channel]
+    ) && $stable(
+        read_line[channel]
+    ));
+
+    write_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_valid[channel] && !write_ready[channel] |=>
+        write_valid[channel] && $stable(
+        write_entry[channel]
+    ) && $stable(
+        write_line[channel]
+    ) && $stable(
+        write_poison[channel]
+    ));
+
+    read_on_own_channel :
+    assert property (@(posedge clk) disable iff (!rst_n) read_valid[channel] |-> channel_of(
+        read_line[channel]
+    ) == channel[0]);
+
+    write_on_own_channel :
+    assert property (@(posedge clk) disable iff (!rst_n) write_valid[channel] |-> channel_of(
+        write_line[channel]
+    ) == channel[0]);
+  end
+
+  amo_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_valid && !amo_ready |=> amo_valid && $stable(
+      amo_issue
+  ));
+
+  // A claimed successor goes out on the cycle after the pipeline advances.
+  forward_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      forward_valid && amo_ready |=> amo_valid && amo_issue.forward);
+
+  forward_not_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_valid && amo_issue.forward |-> !entry_head[IndexWidth'(amo_issue.entry)]);
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_response
+    response_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        response_valid[lane] && !response_ready[lane] |=>
+        response_valid[lane] && $stable(
+        response[lane]
+    ));
+
+    response_routed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        response_valid[lane] |-> (response[lane].source == SrcHost0) == (lane == 0));
+
+    response_for_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        response_valid[lane] |-> entry_valid[IndexWidth'(response[lane].entry)]);
+  end
+
+  elog_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      elog_valid && !elog_ready |=> elog_valid && $stable(
+      elog_entry
+  ));
+
+endmodule

@@ -1,0 +1,125 @@
+// Resource ready queues kept as linked lists over one next-entry array.
+module ak_tracker_queues
+  import ak_pkg::*;
+#(
+    parameter  int unsigned TRACKERS   = 256,
+    parameter  int unsigned NUM_QUEUES = 8,
+    parameter  int unsigned NUM_PUSH   = 12,
+    localparam int unsigned QueueWidth = $clog2(NUM_QUEUES),
+    localparam int unsigned CountWidth = EntryWidth + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_PUSH-1:0]                 push_valid,
+    input logic [NUM_PUSH-1:0][QueueWidth-1:0] push_queue,
+    input logic [NUM_PUSH-1:0][EntryWidth-1:0] push_entry,
+
+    output logic [NUM_QUEUES-1:0]                 pop_valid,
+    output logic [NUM_QUEUES-1:0][EntryWidth-1:0] pop_entry,
+    input  logic [NUM_QUEUES-1:0]                 pop_ready
+);
+
+  localparam int unsigned IndexWidth = $clog2(TRACKERS);
+
+  logic [  TRACKERS-1:0][EntryWidth-1:0] link_q;  // next entry in the same queue
+  logic [NUM_QUEUES-1:0][EntryWidth-1:0] head_q;
+  logic [NUM_QUEUES-1:0][EntryWidth-1:0] tail_q;
+  logic [NUM_QUEUES-1:0][CountWidth-1:0] count_q;
+
+  logic [NUM_QUEUES-1:0]                 pop_fire;
+  logic [NUM_QUEUES-1:0]                 keeps_entries;
+  logic [NUM_QUEUES-1:0][  NUM_PUSH-1:0] member;
+  logic [  NUM_PUSH-1:0]                 link_write;
+  logic [  NUM_PUSH-1:0][EntryWidth-1:0] link_address;
+
+  // PUSH MEMBERSHIP
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      pop_valid[queue] = count_q[queue] != '0;
+      pop_fire[queue] = pop_ready[queue] && pop_valid[queue];
+      keeps_entries[queue] = count_q[queue] > CountWidth'(pop_fire[queue]);
+      for (int port = 0; port < NUM_PUSH; port++) begin
+        member[queue][port] = push_valid[port] && (push_queue[port] == QueueWidth'(queue));
+      end
+    end
+  end
+
+  // PREDECESSOR OF EACH PUSH
+  // A push follows the last earlier push to its queue this cycle, else the
+  // queue tail. The tail is only written while it stays in the queue,
+  // because a popped tail may already belong to another queue.
+  always_comb begin
+    for (int port = 0; port < NUM_PUSH; port++) begin
+      link_address[port] = tail_q[push_queue[port]];
+      link_write[port]   = push_valid[port] && keeps_entries[push_queue[port]];
+      for (int earlier = 0; earlier < port; earlier++) begin
+        if (push_valid[earlier] && push_queue[earlier] == push_queue[port]) begin
+          link_address[port] = push_entry[earlier];
+          link_write[port]   = push_valid[port];
+        end
+      end
+    end
+  end
+
+  // LINK ARRAY
+  for (genvar entry = 0; entry < TRACKERS; entry++) begin : g_link
+    always_ff @(posedge clk) begin
+      for (int port = 0; port < NUM_PUSH; port++) begin
+        if (link_write[port] && link_address[port] == EntryWidth'(entry)) begin
+          link_q[entry] <= push_entry[port];
+        end
+      end
+    end
+  end
+
+  // HEAD, TAIL AND COUNT
+  for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
+    logic                  any_push;
+    logic [EntryWidth-1:0] first_entry;
+    logic [EntryWidth-1:0] last_entry;
+    logic [CountWidth-1:0] push_count;
+
+    always_comb begin
+      any_push    = 1'b0;
+      first_entry = '0;
+      last_entry  = '0;
+      push_count  = '0;
+      for (int port = NUM_PUSH - 1; port >= 0; port--) begin
+        if (member[queue][port]) begin
+          first_entry = push_entry[port];
+        end
+      end
+      for (int port = 0; port < NUM_PUSH; port++) begin
+        if (member[queue][port]) begin
+          any_push   = 1'b1;
+          last_entry = push_entry[port];
+          push_count = push_count + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        head_q[queue]  <= '0;
+        tail_q[queue]  <= '0;
+        count_q[queue] <= '0;
+      end else begin
+        if (!keeps_entries[queue]) begin
+          if (any_push) begin
+            head_q[queue] <= first_entry;
+          end
+        end else if (pop_fire[queue]) begin
+          head_q[queue] <= link_q[IndexWidth'(head_q[queue])];
+        end
+        if (any_push) begin
+          tail_q[queue] <= last_entry;
+        end
+        count_q[queue] <= count_q[queue] + push_count - CountWidth'(pop_fire[queue]);
+      end
+    end
+  end
+
+  assign pop_entry = head_q;
+
+endmodule

@@ -1,0 +1,357 @@
+// Entry events turned into ready queue pushes, retirement and wake-up.
+module ak_tracker_sched
+  import ak_pkg::*, ak_tracker_pkg::*;
+#(
+    parameter int unsigned TRACKERS = 256
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // EVENTS
+    input logic [NumLanes-1:0]                 link_valid,
+    input logic [NumLanes-1:0][EntryWidth-1:0] link_entry,
+    input logic [NumLanes-1:0]                 link_head,
+
+    input logic [NumLanes-1:0]                 fill_valid,
+    input logic [NumLanes-1:0][EntryWidth-1:0] fill_entry,
+
+    input logic [NumMemChannels-1:0]                 read_done_valid,
+    input logic [NumMemChannels-1:0][EntryWidth-1:0] read_done_entry,
+    input logic [NumMemChannels-1:0]                 write_done_valid,
+    input logic [NumMemChannels-1:0][EntryWidth-1:0] write_done_entry,
+
+    input logic                  amo_done_valid,
+    input logic [EntryWidth-1:0] amo_done_entry,
+    input logic                  amo_done_wrote,
+
+    input logic                  amo_issue_fire,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [EntryWidth-1:0] amo_issue_entry,  // upper bits stay zero below 256 entries
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                  amo_issue_poison,
+
+    input logic [NumLanes-1:0]                 response_fire,
+    input logic [NumLanes-1:0][EntryWidth-1:0] response_entry,
+
+    input  logic                  retire_queue_valid,
+    input  logic [EntryWidth-1:0] retire_queue_entry,
+    output logic                  retire_queue_pop,
+
+    // ENTRY STATE
+    input logic       [TRACKERS-1:0]                 entry_head,
+    input logic       [TRACKERS-1:0]                 entry_next_valid,
+    input logic       [TRACKERS-1:0][EntryWidth-1:0] entry_next,
+    input logic       [TRACKERS-1:0]                 entry_fill_done,
+    input logic       [TRACKERS-1:0]                 entry_read_done,
+    input logic       [TRACKERS-1:0]                 entry_claimed,
+    input logic       [TRACKERS-1:0]                 entry_finished,
+    input alloc_req_t [TRACKERS-1:0]                 entry_req,
+
+    // QUEUE PUSHES
+    output logic [NumPushPorts-1:0]                 push_valid,
+    output logic [NumPushPorts-1:0][QueueWidth-1:0] push_queue,
+    output logic [NumPushPorts-1:0][EntryWidth-1:0] push_entry,
+
+    // ENTRY UPDATES
+    output logic [NumFinishPorts-1:0]                 finish_valid,
+    output logic [NumFinishPorts-1:0][EntryWidth-1:0] finish_entry,
+    output logic                                      claim_valid,
+    output logic [    EntryWidth-1:0]                 claim_entry,
+    output logic [NumRetirePorts-1:0]                 wake_valid,
+    output logic [NumRetirePorts-1:0][EntryWidth-1:0] wake_entry,
+    output logic [NumRetirePorts-1:0]                 retire_valid,
+    output logic [NumRetirePorts-1:0][EntryWidth-1:0] retire_entry,
+
+    // FORWARDED ATOMIC SUCCESSOR
+    output logic                  forward_valid,
+    output logic [EntryWidth-1:0] forward_entry,
+    output logic                  forward_poison,
+    input  logic                  forward_take
+);
+
+
+  localparam int unsigned IndexWidth = $clog2(TRACKERS);
+
+  // Push ports in a fixed order. Pushes from one port keep their order in a
+  // queue, which keeps the memory writes of a forwarded atomic chain in order.
+  localparam int unsigned PortLink = 0;
+  localparam int unsigned PortWake = PortLink + NumLanes;
+  localparam int unsigned PortFill = PortWake + NumRetirePorts;
+  localparam int unsigned PortRead = PortFill + NumLanes;
+  localparam int unsigned PortWrite = PortRead + NumMemChannels;
+  localparam int unsigned PortAmo = PortWrite + NumMemChannels;
+
+  logic [NumRetirePorts-1:0]                 wake_valid_q;
+  logic [NumRetirePorts-1:0][EntryWidth-1:0] wake_entry_q;
+
+  logic [  NumPushPorts-1:0]                 push_valid_d;
+  logic [  NumPushPorts-1:0][QueueWidth-1:0] push_queue_d;
+  logic [  NumPushPorts-1:0][EntryWidth-1:0] push_entry_d;
+  logic [  NumPushPorts-1:0]                 push_valid_q;
+  logic [  NumPushPorts-1:0][QueueWidth-1:0] push_queue_q;
+  logic [  NumPushPorts-1:0][EntryWidth-1:0] push_entry_q;
+
+  logic                                      forward_valid_q;
+  logic [    EntryWidth-1:0]                 forward_entry_q;
+  logic                                      forward_poison_q;
+
+  function automatic logic [QueueWidth-1:0] read_queue(logic [LineAddrWidth-1:0] line);
+    return channel_of(line) ? QueueWidth'(QueueRead1) : QueueWidth'(QueueRead0);
+  endfunction
+
+  function automatic logic [QueueWidth-1:0] write_queue(logic [LineAddrWidth-1:0] line);
+    return channel_of(line) ? QueueWidth'(QueueWrite1) : QueueWidth'(QueueWrite0);
+  endfunction
+
+  function automatic logic [QueueWidth-1:0] response_queue(source_e source);
+    return (source == SrcHost0) ? QueueWidth'(QueueResponse0) : QueueWidth'(QueueResponse1);
+  endfunction
+
+  // SAME-CYCLE EVENTS
+  // When two conditions of an entry complete in one cycle, the head event
+  // pushes and the other event does not, because it only looks at the
+  // registered head flag.
+  function automatic logic fill_now(logic [EntryWidth-1:0] entry);
+    logic hit;
+    hit = 1'b0;
+    for (int port = 0; port < NumLanes; port++) begin
+      hit = hit || (fill_valid[port] && fill_entry[port] == entry);
+    end
+    return hit;
+  endfunction
+
+  function automatic logic finish_now(logic [EntryWidth-1:0] entry);
+    logic hit;
+    hit = 1'b0;
+    for (int port = 0; port < NumFinishPorts; port++) begin
+      hit = hit || (finish_valid[port] && finish_entry[port] == entry);
+    end
+    return hit;
+  endfunction
+
+  // CASCADE
+  // A woken forwarded atomic that has already finished retires at once on
+  // its own port. Going through the retire queue would cost three cycles per
+  // entry and hold a same-line atomic chain below one issue every two cycles.
+  logic                              cascade_valid;
+  logic [$clog2(NumRetirePorts)-1:0] cascade_port;
+
+  always_comb begin
+    cascade_valid = 1'b0;
+    cascade_port  = '0;
+    for (int port = NumRetirePorts - 1; port >= 0; port--) begin
+      if (wake_valid_q[port] && entry_claimed[IndexWidth'(wake_entry_q[port])] &&
+          entry_finished[IndexWidth'(wake_entry_q[port])]) begin
+        cascade_valid = 1'b1;
+        cascade_port  = port[$clog2(NumRetirePorts)-1:0];
+      end
+    end
+  end
+
+  // HEAD EVENTS
+  // A new head without a predecessor, or a successor woken by a retirement.
+  logic [NumLanes+NumRetirePorts-1:0]                 head_valid;
+  logic [NumLanes+NumRetirePorts-1:0][EntryWidth-1:0] head_entry;
+
+  always_comb begin
+    for (int port = 0; port < NumLanes; port++) begin
+      head_valid[port] = link_valid[port] && link_head[port];
+      head_entry[port] = link_entry[port];
+    end
+    for (int port = 0; port < NumRetirePorts; port++) begin
+      head_valid[NumLanes+port] = wake_valid_q[port] &&
+          !(cascade_valid && cascade_port == port[$clog2(NumRetirePorts)-1:0]);
+      head_entry[NumLanes+port] = wake_entry_q[port];
+    end
+  end
+
+  // FINISH EVENTS
+  always_comb begin
+    finish_valid[0] = amo_done_valid && !amo_done_wrote;
+    finish_entry[0] = amo_done_entry;
+    for (int channel = 0; channel < NumMemChannels; channel++) begin
+      finish_valid[1+channel] = write_done_valid[channel] &&
+          entry_req[IndexWidth'(write_done_entry[channel])].op == TrkAtomic;
+      finish_entry[1+channel] = write_done_entry[channel];
+    end
+  end
+
+  // PUSH DECISIONS
+  // Each decision reads a few fields of the whole request record.
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    push_valid_d = '0;
+    push_queue_d = '0;
+    push_entry_d = '0;
+
+    for (int port = 0; port < NumLanes + NumRetirePorts; port++) begin
+      logic       [EntryWidth-1:0] entry;
+      alloc_req_t                  req;
+      logic                        filled;
+      entry = head_entry[port];
+      req = entry_req[IndexWidth'(entry)];
+      filled = entry_fill_done[IndexWidth'(entry)] || fill_now(entry);
+      push_entry_d[PortLink+port] = entry;
+      if (is_write(req.op)) begin
+        push_valid_d[PortLink+port] = head_valid[port] && filled;
+        push_queue_d[PortLink+port] = write_queue(req.line);
+      end else if (req.op != TrkAtomic) begin
+        push_valid_d[PortLink+port] = head_valid[port];
+        push_queue_d[PortLink+port] = read_queue(req.line);
+      end else if (req.poison) begin
+        push_valid_d[PortLink+port] = head_valid[port] && filled;
+        push_queue_d[PortLink+port] = response_queue(req.source);
+      end else if (entry_claimed[IndexWidth'(entry)]) begin
+        push_valid_d[PortLink+port] = head_valid[port] &&
+            (entry_finished[IndexWidth'(entry)] || finish_now(entry));
+        push_queue_d[PortLink+port] = QueueWidth'(QueueRetire);
+      end else begin
+        push_valid_d[PortLink+port] = head_valid[port];
+        push_queue_d[PortLink+port] = read_queue(req.line);
+      end
+    end
+
+    for (int port = 0; port < NumLanes; port++) begin
+      logic       [EntryWidth-1:0] entry;
+      alloc_req_t                  req;
+      entry = fill_entry[port];
+      req = entry_req[IndexWidth'(entry)];
+      push_entry_d[PortFill+port] = entry;
+      if (is_write(req.op)) begin
+        push_valid_d[PortFill+port] = fill_valid[port] && entry_head[IndexWidth'(entry)];
+        push_queue_d[PortFill+port] = write_queue(req.line);
+      end else if (req.poison) begin
+        push_valid_d[PortFill+port] = fill_valid[port] && entry_head[IndexWidth'(entry)];
+        push_queue_d[PortFill+port] = response_queue(req.source);
+      end else begin
+        push_valid_d[PortFill+port] = fill_valid[port] && entry_read_done[IndexWidth'(entry)];
+        push_queue_d[PortFill+port] = QueueWidth'(QueueAmo);
+      end
+    end
+
+    for (int channel = 0; channel < NumMemChannels; channel++) begin
+      logic       [EntryWidth-1:0] entry;
+      alloc_req_t                  req;
+      entry = read_done_entry[channel];
+      req = entry_req[IndexWidth'(entry)];
+      push_entry_d[PortRead+channel] = entry;
+      if (req.op == TrkAtomic) begin
+        push_valid_d[PortRead+channel] = read_done_valid[channel] &&
+            (entry_fill_done[IndexWidth'(entry)] || fill_now(entry));
+        push_queue_d[PortRead+channel] = QueueWidth'(QueueAmo);
+      end else begin
+        push_valid_d[PortRead+channel] = read_done_valid[channel];
+        push_queue_d[PortRead+channel] = response_queue(req.source);
+      end
+
+      entry = write_done_entry[channel];
+      req = entry_req[IndexWidth'(entry)];
+      push_entry_d[PortWrite+channel] = entry;
+      if (req.op == TrkAtomic) begin
+        push_valid_d[PortWrite+channel] = write_done_valid[channel] && entry_head[IndexWidth'(entry)];
+        push_queue_d[PortWrite+channel] = QueueWidth'(QueueRetire);
+      end else begin
+        push_valid_d[PortWrite+channel] = write_done_valid[channel];
+        push_queue_d[PortWrite+channel] = response_queue(req.source);
+      end
+    end
+
+    push_entry_d[PortAmo] = amo_done_entry;
+    if (amo_done_wrote) begin
+      push_valid_d[PortAmo] = amo_done_valid;
+      push_queue_d[PortAmo] = write_queue(entry_req[IndexWidth'(amo_done_entry)].line);
+    end else begin
+      push_valid_d[PortAmo] = amo_done_valid && entry_head[IndexWidth'(amo_done_entry)];
+      push_queue_d[PortAmo] = QueueWidth'(QueueRetire);
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pushes are registered to keep the queue link logic off the event paths.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_valid_q <= '0;
+    end else begin
+      push_valid_q <= push_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    push_queue_q <= push_queue_d;
+    push_entry_q <= push_entry_d;
+  end
+
+  assign push_valid = push_valid_q;
+  assign push_queue = push_queue_q;
+  assign push_entry = push_entry_q;
+
+  // RETIREMENT
+  // Responses retire on their handshake, finished atomics through the retire
+  // queue or the cascade.
+  assign retire_queue_pop = retire_queue_valid;
+
+  always_comb begin
+    for (int port = 0; port < NumLanes; port++) begin
+      retire_valid[port] = response_fire[port];
+      retire_entry[port] = response_entry[port];
+    end
+    retire_valid[RetireQueuePort] = retire_queue_valid;
+    retire_entry[RetireQueuePort] = retire_queue_entry;
+    retire_valid[CascadePort]     = cascade_valid;
+    retire_entry[CascadePort]     = wake_entry_q[cascade_port];
+  end
+
+  // WAKE-UP
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_valid_q <= '0;
+    end else begin
+      for (int port = 0; port < NumRetirePorts; port++) begin
+        wake_valid_q[port] <= retire_valid[port] && entry_next_valid[IndexWidth'(retire_entry[port])];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NumRetirePorts; port++) begin
+      wake_entry_q[port] <= entry_next[IndexWidth'(retire_entry[port])];
+    end
+  end
+
+  assign wake_valid = wake_valid_q;
+  assign wake_entry = wake_entry_q;
+
+  // ATOMIC FORWARDING
+  // A linked atomic successor with its operand in place is claimed when its
+  // predecessor issues and is offered two cycles later.
+  always_comb begin
+    logic [EntryWidth-1:0] successor;
+    successor = entry_next[IndexWidth'(amo_issue_entry)];
+    claim_entry = successor;
+    claim_valid = amo_issue_fire && entry_next_valid[IndexWidth'(amo_issue_entry)] &&
+        entry_req[IndexWidth'(successor)].op == TrkAtomic && !entry_req[IndexWidth'(successor)].poison &&
+        entry_fill_done[IndexWidth'(successor)];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_valid_q <= 1'b0;
+    end else if (claim_valid) begin
+      forward_valid_q <= 1'b1;
+    end else if (forward_take) begin
+      forward_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (claim_valid) begin
+      forward_entry_q  <= claim_entry;
+      forward_poison_q <= amo_issue_poison;
+    end
+  end
+
+  assign forward_valid  = forward_valid_q;
+  assign forward_entry  = forward_entry_q;
+  assign forward_poison = forward_poison_q;
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/tracker/ak_tracker_chk.sv
+rtl/tracker/ak_tracker_commit_mon.sv
+rtl/tracker/ak_tracker_bind.sv
