@@ -19,8 +19,10 @@ package ak_pkg;
   localparam int unsigned OperandWidth = 256;  // operand slot, two 128-bit halves
   localparam int unsigned AmoDataWidth = 128;  // widest old value
   localparam int unsigned PageOffsetWidth = 12;
+  /* verilator lint_off UNUSEDPARAM */  // page fields of the bias unit
   localparam int unsigned PageAddrWidth = DpaWidth - PageOffsetWidth;
   localparam int unsigned LinesPerPageWidth = PageOffsetWidth - LineOffsetWidth;
+  /* verilator lint_on UNUSEDPARAM */
 
   // Window registers count in 1 MB granules.
   localparam int unsigned WindowGranuleWidth = 20;
@@ -50,13 +52,13 @@ package ak_pkg;
 
   // HOST OPCODES
   typedef enum logic [3:0] {
-    OpRd      = 4'h0,
+    OpRd       = 4'h0,
     OpRdShared = 4'h1,
-    OpRdExcl  = 4'h2,
-    OpEvict   = 4'h3,
-    OpWr      = 4'h8,
-    OpWrEvict = 4'h9,
-    OpAtomic  = 4'hA
+    OpRdExcl   = 4'h2,
+    OpEvict    = 4'h3,
+    OpWr       = 4'h8,
+    OpWrEvict  = 4'h9,
+    OpAtomic   = 4'hA
   } host_opcode_e;
 
   typedef enum logic [3:0] {
@@ -102,34 +104,35 @@ package ak_pkg;
   typedef enum logic [ErrCodeWidth-1:0] {
     ErrNone        = 4'd0,
     ErrUnsupported = 4'd1,
-    ErrAtomicForm  = 4'd2,
-    ErrWindow      = 4'd3,
-    ErrBeatCount   = 4'd4,
+    ErrBeatCount   = 4'd2,
+    ErrAtomicForm  = 4'd3,
+    ErrWindow      = 4'd4,
     ErrPoison      = 4'd5,
     ErrContained   = 4'd6
   } err_code_e;
 
   // ERROR LOG CLASSES
   typedef enum logic [ErrClassWidth-1:0] {
-    ElogNone          = 5'd0,
-    ElogOpcode        = 5'd1,
-    ElogAtomicForm    = 5'd2,
-    ElogWindow        = 5'd3,
-    ElogTagReuse      = 5'd4,
-    ElogBeatCount     = 5'd5,
-    ElogWritePoison   = 5'd6,
-    ElogSnoopTag      = 5'd7,
-    ElogSnoopState    = 5'd8,
-    ElogSnoopTimeout  = 5'd9,
-    ElogSnoopLate     = 5'd10,
-    ElogMemPoison     = 5'd11,
-    ElogMemReadErr    = 5'd12,
-    ElogMemWriteErr   = 5'd13,
-    ElogFilterUncorr  = 5'd14,
-    ElogContained     = 5'd15,
-    ElogStaleWriteback = 5'd16,
-    ElogAccSlvErr     = 5'd17,
-    ElogAccDecErr     = 5'd18
+    ElogOpcode         = 5'd0,
+    ElogBeatCount      = 5'd1,
+    ElogAtomicForm     = 5'd2,
+    ElogWindow         = 5'd3,
+    ElogTagReuse       = 5'd4,
+    ElogWritePoison    = 5'd5,
+    ElogContained      = 5'd6,
+    ElogMemPoison      = 5'd7,
+    ElogMemReadErr     = 5'd8,
+    ElogMemWriteErr    = 5'd9,
+    ElogSnoopTag       = 5'd10,
+    ElogSnoopState     = 5'd11,
+    ElogSnoopTimeout   = 5'd12,
+    ElogSnoopLate      = 5'd13,
+    ElogFilterEcc      = 5'd14,
+    ElogStaleWriteback = 5'd15,
+    ElogAccSlvErr      = 5'd16,
+    ElogAccDecErr      = 5'd17,
+    ElogBiasRead       = 5'd18,
+    ElogNone           = 5'd31   // not an error, never logged
   } elog_class_e;
 
   localparam int unsigned NumErrClasses = 19;
@@ -213,10 +216,10 @@ package ak_pkg;
   } amo_done_t;
 
   typedef struct packed {
-    elog_class_e                class_id;
-    source_e                    source;
-    logic [HostTagWidth-1:0]    tag;
-    logic [HostAddrWidth-1:0]   addr;
+    elog_class_e              class_id;
+    source_e                  source;
+    logic [HostTagWidth-1:0]  tag;
+    logic [HostAddrWidth-1:0] addr;
   } elog_entry_t;
 
   // SNOOP FILTER PASS
@@ -236,10 +239,10 @@ package ak_pkg;
   typedef struct packed {
     logic [EntryWidth-1:0]    entry;
     pass_status_e             status;
-    logic [NumHosts-1:0]      snoop_hosts;  // holders to invalidate
+    logic [NumHosts-1:0]      snoop_hosts;   // holders to invalidate
     grant_state_e             grant;
     logic [3:0]               way;
-    logic                     holds_way;    // entry keeps the (set, way) busy
+    logic                     holds_way;     // entry keeps the (set, way) busy
     logic                     victim_valid;
     logic [LineAddrWidth-1:0] victim_line;
     logic [NumHosts-1:0]      victim_hosts;
@@ -255,8 +258,8 @@ package ak_pkg;
 
   typedef struct packed {
     logic [EntryWidth-1:0] entry;
-    logic                  dirty;     // dirty data merged into the slot
-    logic                  timed_out; // a target never answered, line poisoned
+    logic                  dirty;      // dirty data merged into the slot
+    logic                  timed_out;  // a target never answered, line poisoned
   } snoop_done_t;
 
   typedef struct packed {
@@ -274,60 +277,59 @@ package ak_pkg;
 
   // BIAS
   typedef enum logic [1:0] {
-    BiasHost    = 2'd0,
-    BiasDevice  = 2'd1,
-    BiasMiss    = 2'd2,
-    BiasLocked  = 2'd3
+    BiasHost   = 2'd0,
+    BiasDevice = 2'd1,
+    BiasMiss   = 2'd2,
+    BiasLocked = 2'd3
   } bias_lookup_e;
 
   // CONFIGURATION FROM REGISTERS
   typedef struct packed {
-    logic                         valid;
-    logic [HostGranuleWidth-1:0]  host_base;
-    logic [DpaGranuleWidth-1:0]   size;
-    logic [DpaGranuleWidth-1:0]   dpa_base;
+    logic                        valid;
+    logic [HostGranuleWidth-1:0] host_base;
+    logic [DpaGranuleWidth-1:0]  size;
+    logic [DpaGranuleWidth-1:0]  dpa_base;
   } window_t;
 
   typedef struct packed {
-    logic                                enable;
-    window_t [NumHosts-1:0]              private_window;
-    window_t [NumHosts-1:0]              shared_window;
-    logic [NumHosts-1:0][EntryWidth:0]   quota_min;
-    logic [NumHosts-1:0][EntryWidth:0]   quota_max;
-    logic [EntryWidth:0]                 internal_reserve;
-    logic [NumHosts-1:0][15:0]           filter_way_mask;
-    logic [15:0]                         shared_way_mask;
-    logic [23:0]                         snoop_timeout;
-    logic [7:0]                          quarantine_bound;
-    logic [7:0]                          flip_threshold;
-    logic [15:0]                         flip_window;
-    logic [DpaGranuleWidth-1:0]          bias_table_base;
-    logic [DpaGranuleWidth-1:0]          bias_table_size;
-    logic [2:0]                          contained;       // per source
-    logic [NumErrClasses-1:0]            contain_mask;
+    logic                              enable;
+    window_t [NumHosts-1:0]            private_window;
+    window_t [NumHosts-1:0]            shared_window;
+    logic [NumHosts-1:0][EntryWidth:0] quota_min;
+    logic [NumHosts-1:0][EntryWidth:0] quota_max;
+    logic [EntryWidth:0]               internal_reserve;
+    logic [NumHosts-1:0][15:0]         filter_way_mask;
+    logic [15:0]                       shared_way_mask;
+    logic [23:0]                       snoop_timeout;
+    logic [7:0]                        quarantine_bound;
+    logic [7:0]                        flip_threshold;
+    logic [15:0]                       flip_window;
+    logic [DpaGranuleWidth-1:0]        bias_table_base;
+    logic [DpaGranuleWidth-1:0]        bias_table_size;
+    logic [2:0]                        contained;         // per source
+    logic [NumErrClasses-1:0]          contain_mask;
   } cfg_t;
 
   // EVENT COUNTER INPUTS
   typedef enum int unsigned {
     EvtHost0Req     = 0,
-    EvtHost1Req     = 1,
-    EvtAccReq       = 2,
-    EvtAtomic       = 3,
-    EvtMemRead      = 4,
-    EvtMemWrite     = 5,
-    EvtSnoop        = 6,
-    EvtSnoopTimeout = 7,
-    EvtFilterCorr   = 8,
-    EvtBiasFlip     = 9,
-    EvtBiasMiss     = 10,
-    EvtFilterEvict  = 11
+    EvtLane1Req     = 1,
+    EvtAtomic       = 2,
+    EvtMemRead      = 3,
+    EvtMemWrite     = 4,
+    EvtSnoop        = 5,
+    EvtSnoopTimeout = 6,
+    EvtBiasFlip     = 7,
+    EvtFilterCorr   = 8
   } event_e;
 
-  localparam int unsigned NumEvents = 12;
+  localparam int unsigned NumEvents = 9;
 
-  // Line address helpers
+  // Memory channel of a line (DPA bit 8)
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic channel_of(input logic [LineAddrWidth-1:0] line);
-    return line[2];  // DPA bit 8
+    return line[2];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

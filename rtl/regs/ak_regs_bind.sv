@@ -1,0 +1,16 @@
+// Binds the register checker.
+bind ak_regs ak_regs_chk u_regs_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .psel        (psel),
+    .penable     (penable),
+    .pwrite      (pwrite),
+    .paddr       (paddr),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .prdata      (prdata),
+    .log_count   (6'(log_count)),
+    .irq_status_q(irq_status_q),
+    .irq_enable_q(irq_enable_q),
+    .irq         (irq)
+);

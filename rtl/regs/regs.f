@@ -1,0 +1,1 @@
+rtl/regs/ak_regs.sv
