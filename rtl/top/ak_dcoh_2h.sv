@@ -334,6 +334,8 @@ module ak_dcoh_2h
   assign h1_bisnp_addr        = host_bisnp_addr[1];
   assign host_bisnp_credit[1] = h1_bisnp_credit;
 
+  // The accelerator outputs of the core are left open in this build.
+  /* verilator lint_off PINCONNECTEMPTY */
   ak_dcoh_core #(
       .HOSTS      (Hosts),
       .HAS_ACCEL  (1'b0),
@@ -459,5 +461,6 @@ module ak_dcoh_2h
       .apb_pslverr      (apb_pslverr),
       .irq              (irq)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -1,0 +1,12 @@
+rtl/pkg/ak_pkg.sv
+-f rtl/common.f
+-f rtl/if/if.f
+-f rtl/buffer/buffer.f
+-f rtl/mem/mem.f
+-f rtl/amo/amo.f
+-f rtl/tracker/tracker.f
+-f rtl/ingress/ingress.f
+-f rtl/egress/egress.f
+-f rtl/regs/regs.f
+rtl/core/ak_dcoh_core.sv
+rtl/top/ak_dcoh_2h.sv

@@ -1,0 +1,631 @@
+// Lanes, tracker and shared resources of both builds.
+module ak_dcoh_core
+  import ak_pkg::*;
+#(
+    parameter int unsigned HOSTS       = 1,
+    parameter bit          HAS_ACCEL   = 1'b1,
+    parameter int unsigned TRACKERS    = 256,
+    /* verilator lint_off UNUSEDPARAM */  // sizes the snoop filter
+    parameter int unsigned FILTER_SETS = 4096
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // HOST PORTS
+    input  logic [HOSTS-1:0]                    host_req_valid,
+    output logic [HOSTS-1:0]                    host_req_ready,
+    input  logic [HOSTS-1:0][              3:0] host_req_opcode,
+    input  logic [HOSTS-1:0][ HostTagWidth-1:0] host_req_tag,
+    input  logic [HOSTS-1:0][HostAddrWidth-1:0] host_req_addr,
+    output logic [HOSTS-1:0]                    host_req_credit,
+    input  logic [HOSTS-1:0]                    host_rwd_valid,
+    output logic [HOSTS-1:0]                    host_rwd_ready,
+    input  logic [HOSTS-1:0][              3:0] host_rwd_opcode,
+    input  logic [HOSTS-1:0][ HostTagWidth-1:0] host_rwd_tag,
+    input  logic [HOSTS-1:0][HostAddrWidth-1:0] host_rwd_addr,
+    input  logic [HOSTS-1:0][              3:0] host_rwd_amo_op,
+    input  logic [HOSTS-1:0][              1:0] host_rwd_amo_size,
+    input  logic [HOSTS-1:0][    LineWidth-1:0] host_rwd_data,
+    input  logic [HOSTS-1:0]                    host_rwd_poison,
+    input  logic [HOSTS-1:0]                    host_rwd_last,
+    output logic [HOSTS-1:0]                    host_rwd_credit,
+    input  logic [HOSTS-1:0]                    host_birsp_valid,
+    output logic [HOSTS-1:0]                    host_birsp_ready,
+    input  logic [HOSTS-1:0][SnoopTagWidth-1:0] host_birsp_tag,
+    input  logic [HOSTS-1:0][              1:0] host_birsp_state,
+    input  logic [HOSTS-1:0][    LineWidth-1:0] host_birsp_data,
+    input  logic [HOSTS-1:0]                    host_birsp_poison,
+    output logic [HOSTS-1:0]                    host_birsp_credit,
+    output logic [HOSTS-1:0]                    host_ndr_valid,
+    input  logic [HOSTS-1:0]                    host_ndr_ready,
+    output logic [HOSTS-1:0][              1:0] host_ndr_opcode,
+    output logic [HOSTS-1:0][ HostTagWidth-1:0] host_ndr_tag,
+    output logic [HOSTS-1:0][ ErrCodeWidth-1:0] host_ndr_err_code,
+    input  logic [HOSTS-1:0]                    host_ndr_credit,
+    output logic [HOSTS-1:0]                    host_drs_valid,
+    input  logic [HOSTS-1:0]                    host_drs_ready,
+    output logic [HOSTS-1:0][ HostTagWidth-1:0] host_drs_tag,
+    output logic [HOSTS-1:0][    LineWidth-1:0] host_drs_data,
+    output logic [HOSTS-1:0]                    host_drs_poison,
+    output logic [HOSTS-1:0][              1:0] host_drs_state,
+    input  logic [HOSTS-1:0]                    host_drs_credit,
+    output logic [HOSTS-1:0]                    host_bisnp_valid,
+    input  logic [HOSTS-1:0]                    host_bisnp_ready,
+    output logic [HOSTS-1:0][              1:0] host_bisnp_opcode,
+    output logic [HOSTS-1:0][SnoopTagWidth-1:0] host_bisnp_tag,
+    output logic [HOSTS-1:0][HostAddrWidth-1:0] host_bisnp_addr,
+    input  logic [HOSTS-1:0]                    host_bisnp_credit,
+
+    // MEMORY CHANNELS
+    output logic [NumMemChannels-1:0][  MemIdWidth-1:0] mem_awid,
+    output logic [NumMemChannels-1:0][MemAddrWidth-1:0] mem_awaddr,
+    output logic [NumMemChannels-1:0][             7:0] mem_awlen,
+    output logic [NumMemChannels-1:0][             2:0] mem_awsize,
+    output logic [NumMemChannels-1:0][             1:0] mem_awburst,
+    output logic [NumMemChannels-1:0]                   mem_awvalid,
+    input  logic [NumMemChannels-1:0]                   mem_awready,
+    output logic [NumMemChannels-1:0][   LineWidth-1:0] mem_wdata,
+    output logic [NumMemChannels-1:0][   LineBytes-1:0] mem_wstrb,
+    output logic [NumMemChannels-1:0]                   mem_wlast,
+    output logic [NumMemChannels-1:0]                   mem_wuser,
+    output logic [NumMemChannels-1:0]                   mem_wvalid,
+    input  logic [NumMemChannels-1:0]                   mem_wready,
+    input  logic [NumMemChannels-1:0][  MemIdWidth-1:0] mem_bid,
+    input  logic [NumMemChannels-1:0][             1:0] mem_bresp,
+    input  logic [NumMemChannels-1:0]                   mem_bvalid,
+    output logic [NumMemChannels-1:0]                   mem_bready,
+    output logic [NumMemChannels-1:0][  MemIdWidth-1:0] mem_arid,
+    output logic [NumMemChannels-1:0][MemAddrWidth-1:0] mem_araddr,
+    output logic [NumMemChannels-1:0][             7:0] mem_arlen,
+    output logic [NumMemChannels-1:0][             2:0] mem_arsize,
+    output logic [NumMemChannels-1:0][             1:0] mem_arburst,
+    output logic [NumMemChannels-1:0]                   mem_arvalid,
+    input  logic [NumMemChannels-1:0]                   mem_arready,
+    input  logic [NumMemChannels-1:0][  MemIdWidth-1:0] mem_rid,
+    input  logic [NumMemChannels-1:0][   LineWidth-1:0] mem_rdata,
+    input  logic [NumMemChannels-1:0][             1:0] mem_rresp,
+    input  logic [NumMemChannels-1:0]                   mem_rlast,
+    input  logic [NumMemChannels-1:0]                   mem_ruser,
+    input  logic [NumMemChannels-1:0]                   mem_rvalid,
+    output logic [NumMemChannels-1:0]                   mem_rready,
+
+    // ACCELERATOR
+    // Inputs stay unread while the accelerator port is not built.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [    AccIdWidth-1:0] acc_awid,
+    input  logic [  AccAddrWidth-1:0] acc_awaddr,
+    input  logic [               7:0] acc_awlen,
+    input  logic [               2:0] acc_awsize,
+    input  logic [               1:0] acc_awburst,
+    input  logic [               5:0] acc_awatop,
+    input  logic                      acc_awvalid,
+    output logic                      acc_awready,
+    input  logic [     LineWidth-1:0] acc_wdata,
+    input  logic [     LineBytes-1:0] acc_wstrb,
+    input  logic                      acc_wlast,
+    input  logic [AccPoisonWidth-1:0] acc_wpoison,
+    input  logic                      acc_wvalid,
+    output logic                      acc_wready,
+    output logic [    AccIdWidth-1:0] acc_bid,
+    output logic [               1:0] acc_bresp,
+    output logic                      acc_bvalid,
+    input  logic                      acc_bready,
+    input  logic [    AccIdWidth-1:0] acc_arid,
+    input  logic [  AccAddrWidth-1:0] acc_araddr,
+    input  logic [               7:0] acc_arlen,
+    input  logic [               2:0] acc_arsize,
+    input  logic [               1:0] acc_arburst,
+    input  logic                      acc_arvalid,
+    output logic                      acc_arready,
+    output logic [    AccIdWidth-1:0] acc_rid,
+    output logic [     LineWidth-1:0] acc_rdata,
+    output logic [               1:0] acc_rresp,
+    output logic                      acc_rlast,
+    output logic [AccPoisonWidth-1:0] acc_rpoison,
+    output logic                      acc_rvalid,
+    input  logic                      acc_rready,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // APB
+    input  logic                    apb_psel,
+    input  logic                    apb_penable,
+    input  logic                    apb_pwrite,
+    input  logic [ApbAddrWidth-1:0] apb_paddr,
+    input  logic [ApbDataWidth-1:0] apb_pwdata,
+    input  logic [             3:0] apb_pstrb,
+    output logic                    apb_pready,
+    output logic [ApbDataWidth-1:0] apb_prdata,
+    output logic                    apb_pslverr,
+
+    output logic irq
+);
+
+  // SHARED STATE
+  cfg_t                 cfg;
+  logic                 init_done;
+  logic                 idle;
+  logic [NumEvents-1:0] events;
+  logic [    HOSTS-1:0] host_req_event;
+  logic                 evt_atomic;
+  logic                 evt_mem_read;
+  logic                 evt_mem_write;
+
+  // UNIT CONNECTIONS
+  ak_alloc_if alloc_lane0 ();
+  ak_alloc_if alloc_lane1 ();
+
+  ak_lbuf_wr_if lbuf_wr_lane0 ();
+  ak_lbuf_wr_if lbuf_wr_lane1 ();
+  ak_lbuf_wr_if lbuf_wr_mem0 ();
+  ak_lbuf_wr_if lbuf_wr_mem1 ();
+  ak_lbuf_wr_if lbuf_wr_amo ();
+  ak_lbuf_wr_if lbuf_wr_snoop ();
+  ak_lbuf_rd_if lbuf_rd_mem0 ();
+  ak_lbuf_rd_if lbuf_rd_mem1 ();
+  ak_lbuf_rd_if lbuf_rd_egress0 ();
+  ak_lbuf_rd_if lbuf_rd_egress1 ();
+  ak_lbuf_rd_if lbuf_rd_amo ();
+
+  ak_opbuf_wr_if opbuf_wr_lane0 ();
+  ak_opbuf_wr_if opbuf_wr_lane1 ();
+  ak_opbuf_rd_if opbuf_rd_amo ();
+
+  ak_mem_cmd_if rd_cmd0 ();
+  ak_mem_cmd_if rd_cmd1 ();
+  ak_mem_cmd_if wr_cmd0 ();
+  ak_mem_cmd_if wr_cmd1 ();
+  ak_mem_cpl_if mem_cpl0 ();
+  ak_mem_cpl_if mem_cpl1 ();
+
+  ak_amo_if amo ();
+  ak_amo_rsp_if amo_old ();
+  ak_amo_rsp_if amo_old_host0 ();
+  ak_amo_rsp_if amo_old_lane1 ();
+
+  ak_rsp_if trk_rsp0 ();
+  ak_rsp_if trk_rsp1 ();
+  ak_rsp_if err_rsp0 ();
+  ak_rsp_if err_rsp1 ();
+
+  ak_tag_free_if tag_free0 ();
+  ak_tag_free_if tag_free1 ();
+  ak_bisnp_if bisnp0 ();
+  ak_bisnp_if bisnp1 ();
+  ak_birsp_if birsp0 ();
+  ak_birsp_if birsp1 ();
+
+  ak_elog_if elog_ingress0 ();
+  ak_elog_if elog_ingress1 ();
+  ak_elog_if elog_tracker ();
+  ak_elog_if elog_snoop ();
+  ak_elog_if elog_filter ();
+  ak_elog_if elog_accel ();
+
+  // HOST 0
+  ak_host_ingress #(
+      .SOURCE   (SrcHost0),
+      .TWO_HOSTS(HOSTS == 2)
+  ) u_ingress0 (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .init_done   (init_done),
+      .req_valid   (host_req_valid[0]),
+      .req_ready   (host_req_ready[0]),
+      .req_opcode  (host_req_opcode[0]),
+      .req_tag     (host_req_tag[0]),
+      .req_addr    (host_req_addr[0]),
+      .req_credit  (host_req_credit[0]),
+      .rwd_valid   (host_rwd_valid[0]),
+      .rwd_ready   (host_rwd_ready[0]),
+      .rwd_opcode  (host_rwd_opcode[0]),
+      .rwd_tag     (host_rwd_tag[0]),
+      .rwd_addr    (host_rwd_addr[0]),
+      .rwd_amo_op  (host_rwd_amo_op[0]),
+      .rwd_amo_size(host_rwd_amo_size[0]),
+      .rwd_data    (host_rwd_data[0]),
+      .rwd_poison  (host_rwd_poison[0]),
+      .rwd_last    (host_rwd_last[0]),
+      .rwd_credit  (host_rwd_credit[0]),
+      .birsp_valid (host_birsp_valid[0]),
+      .birsp_ready (host_birsp_ready[0]),
+      .birsp_tag   (host_birsp_tag[0]),
+      .birsp_state (host_birsp_state[0]),
+      .birsp_data  (host_birsp_data[0]),
+      .birsp_poison(host_birsp_poison[0]),
+      .birsp_credit(host_birsp_credit[0]),
+      .alloc       (alloc_lane0),
+      .lbuf_wr     (lbuf_wr_lane0),
+      .opbuf_wr    (opbuf_wr_lane0),
+      .err_rsp     (err_rsp0),
+      .elog        (elog_ingress0),
+      .tag_free    (tag_free0),
+      .birsp       (birsp0),
+      .req_event   (host_req_event[0])
+  );
+
+  ak_host_egress u_egress0 (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .trk_rsp     (trk_rsp0),
+      .err_rsp     (err_rsp0),
+      .amo_rsp     (amo_old_host0),
+      .snoop       (bisnp0),
+      .lbuf_rd     (lbuf_rd_egress0),
+      .tag_free    (tag_free0),
+      .ndr_valid   (host_ndr_valid[0]),
+      .ndr_ready   (host_ndr_ready[0]),
+      .ndr_opcode  (host_ndr_opcode[0]),
+      .ndr_tag     (host_ndr_tag[0]),
+      .ndr_err_code(host_ndr_err_code[0]),
+      .ndr_credit  (host_ndr_credit[0]),
+      .drs_valid   (host_drs_valid[0]),
+      .drs_ready   (host_drs_ready[0]),
+      .drs_tag     (host_drs_tag[0]),
+      .drs_data    (host_drs_data[0]),
+      .drs_poison  (host_drs_poison[0]),
+      .drs_state   (host_drs_state[0]),
+      .drs_credit  (host_drs_credit[0]),
+      .bisnp_valid (host_bisnp_valid[0]),
+      .bisnp_ready (host_bisnp_ready[0]),
+      .bisnp_opcode(host_bisnp_opcode[0]),
+      .bisnp_tag   (host_bisnp_tag[0]),
+      .bisnp_addr  (host_bisnp_addr[0]),
+      .bisnp_credit(host_bisnp_credit[0])
+  );
+
+  // LANE 1
+  if (HOSTS == 2) begin : g_host1
+    ak_host_ingress #(
+        .SOURCE   (SrcHost1),
+        .TWO_HOSTS(1'b1)
+    ) u_ingress1 (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .cfg         (cfg),
+        .init_done   (init_done),
+        .req_valid   (host_req_valid[HOSTS-1]),
+        .req_ready   (host_req_ready[HOSTS-1]),
+        .req_opcode  (host_req_opcode[HOSTS-1]),
+        .req_tag     (host_req_tag[HOSTS-1]),
+        .req_addr    (host_req_addr[HOSTS-1]),
+        .req_credit  (host_req_credit[HOSTS-1]),
+        .rwd_valid   (host_rwd_valid[HOSTS-1]),
+        .rwd_ready   (host_rwd_ready[HOSTS-1]),
+        .rwd_opcode  (host_rwd_opcode[HOSTS-1]),
+        .rwd_tag     (host_rwd_tag[HOSTS-1]),
+        .rwd_addr    (host_rwd_addr[HOSTS-1]),
+        .rwd_amo_op  (host_rwd_amo_op[HOSTS-1]),
+        .rwd_amo_size(host_rwd_amo_size[HOSTS-1]),
+        .rwd_data    (host_rwd_data[HOSTS-1]),
+        .rwd_poison  (host_rwd_poison[HOSTS-1]),
+        .rwd_last    (host_rwd_last[HOSTS-1]),
+        .rwd_credit  (host_rwd_credit[HOSTS-1]),
+        .birsp_valid (host_birsp_valid[HOSTS-1]),
+        .birsp_ready (host_birsp_ready[HOSTS-1]),
+        .birsp_tag   (host_birsp_tag[HOSTS-1]),
+        .birsp_state (host_birsp_state[HOSTS-1]),
+        .birsp_data  (host_birsp_data[HOSTS-1]),
+        .birsp_poison(host_birsp_poison[HOSTS-1]),
+        .birsp_credit(host_birsp_credit[HOSTS-1]),
+        .alloc       (alloc_lane1),
+        .lbuf_wr     (lbuf_wr_lane1),
+        .opbuf_wr    (opbuf_wr_lane1),
+        .err_rsp     (err_rsp1),
+        .elog        (elog_ingress1),
+        .tag_free    (tag_free1),
+        .birsp       (birsp1),
+        .req_event   (host_req_event[HOSTS-1])
+    );
+
+    ak_host_egress u_egress1 (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .trk_rsp     (trk_rsp1),
+        .err_rsp     (err_rsp1),
+        .amo_rsp     (amo_old_lane1),
+        .snoop       (bisnp1),
+        .lbuf_rd     (lbuf_rd_egress1),
+        .tag_free    (tag_free1),
+        .ndr_valid   (host_ndr_valid[HOSTS-1]),
+        .ndr_ready   (host_ndr_ready[HOSTS-1]),
+        .ndr_opcode  (host_ndr_opcode[HOSTS-1]),
+        .ndr_tag     (host_ndr_tag[HOSTS-1]),
+        .ndr_err_code(host_ndr_err_code[HOSTS-1]),
+        .ndr_credit  (host_ndr_credit[HOSTS-1]),
+        .drs_valid   (host_drs_valid[HOSTS-1]),
+        .drs_ready   (host_drs_ready[HOSTS-1]),
+        .drs_tag     (host_drs_tag[HOSTS-1]),
+        .drs_data    (host_drs_data[HOSTS-1]),
+        .drs_poison  (host_drs_poison[HOSTS-1]),
+        .drs_state   (host_drs_state[HOSTS-1]),
+        .drs_credit  (host_drs_credit[HOSTS-1]),
+        .bisnp_valid (host_bisnp_valid[HOSTS-1]),
+        .bisnp_ready (host_bisnp_ready[HOSTS-1]),
+        .bisnp_opcode(host_bisnp_opcode[HOSTS-1]),
+        .bisnp_tag   (host_bisnp_tag[HOSTS-1]),
+        .bisnp_addr  (host_bisnp_addr[HOSTS-1]),
+        .bisnp_credit(host_bisnp_credit[HOSTS-1])
+    );
+  end else begin : g_lane1_idle
+    // The accelerator port is not built, so lane 1 stays idle in this build.
+    assign alloc_lane1.valid         = 1'b0;
+    assign alloc_lane1.req           = '0;
+    assign alloc_lane1.fill_valid    = 1'b0;
+    assign alloc_lane1.fill_entry    = '0;
+    assign lbuf_wr_lane1.valid       = 1'b0;
+    assign lbuf_wr_lane1.entry       = '0;
+    assign lbuf_wr_lane1.data        = '0;
+    assign opbuf_wr_lane1.valid      = 1'b0;
+    assign opbuf_wr_lane1.entry      = '0;
+    assign opbuf_wr_lane1.data       = '0;
+    assign lbuf_rd_egress1.req_valid = 1'b0;
+    assign lbuf_rd_egress1.req_entry = '0;
+    assign trk_rsp1.ready            = 1'b0;
+    assign amo_old_lane1.ready       = 1'b0;
+    assign elog_ingress1.valid       = 1'b0;
+    assign elog_ingress1.entry       = '0;
+    assign elog_ingress1.lost        = 1'b0;
+    assign birsp1.valid              = 1'b0;
+    assign birsp1.rsp                = '0;
+    assign bisnp1.ready              = 1'b0;
+    assign bisnp1.sent               = 1'b0;
+  end
+
+  // ACCELERATOR PORT
+  assign acc_awready         = 1'b0;
+  assign acc_wready          = 1'b0;
+  assign acc_bid             = '0;
+  assign acc_bresp           = '0;
+  assign acc_bvalid          = 1'b0;
+  assign acc_arready         = 1'b0;
+  assign acc_rid             = '0;
+  assign acc_rdata           = '0;
+  assign acc_rresp           = '0;
+  assign acc_rlast           = 1'b0;
+  assign acc_rpoison         = '0;
+  assign acc_rvalid          = 1'b0;
+
+  assign elog_accel.valid    = 1'b0;
+  assign elog_accel.entry    = '0;
+  assign elog_accel.lost     = 1'b0;
+
+  // SNOOP PATHS
+  // No snoop is ever outstanding without the back-invalidate engine, so every
+  // snoop response carries an unknown tag and is dropped into the error log.
+  assign bisnp0.valid        = 1'b0;
+  assign bisnp0.snp          = '0;
+  assign bisnp1.valid        = 1'b0;
+  assign bisnp1.snp          = '0;
+
+  assign lbuf_wr_snoop.valid = 1'b0;
+  assign lbuf_wr_snoop.entry = '0;
+  assign lbuf_wr_snoop.data  = '0;
+
+  assign elog_filter.valid   = 1'b0;
+  assign elog_filter.entry   = '0;
+  assign elog_filter.lost    = 1'b0;
+
+  assign elog_snoop.valid    = birsp0.valid || birsp1.valid;
+  assign elog_snoop.lost     = 1'b0;
+  assign birsp0.ready        = elog_snoop.ready;
+  assign birsp1.ready        = elog_snoop.ready && !birsp0.valid;
+
+  always_comb begin
+    elog_snoop.entry          = '0;
+    elog_snoop.entry.class_id = ElogSnoopTag;
+    if (birsp0.valid) begin
+      elog_snoop.entry.source = SrcHost0;
+      elog_snoop.entry.tag    = HostTagWidth'(birsp0.rsp.tag);
+    end else begin
+      elog_snoop.entry.source = SrcHost1;
+      elog_snoop.entry.tag    = HostTagWidth'(birsp1.rsp.tag);
+    end
+  end
+
+  // TRACKER
+  ak_tracker #(
+      .TRACKERS(TRACKERS)
+  ) u_tracker (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .alloc0       (alloc_lane0),
+      .alloc1       (alloc_lane1),
+      .rd_cmd0      (rd_cmd0),
+      .rd_cmd1      (rd_cmd1),
+      .wr_cmd0      (wr_cmd0),
+      .wr_cmd1      (wr_cmd1),
+      .cpl0         (mem_cpl0),
+      .cpl1         (mem_cpl1),
+      .amo          (amo),
+      .rsp0         (trk_rsp0),
+      .rsp1         (trk_rsp1),
+      .elog         (elog_tracker),
+      .init_done    (init_done),
+      .idle         (idle),
+      .evt_atomic   (evt_atomic),
+      .evt_mem_read (evt_mem_read),
+      .evt_mem_write(evt_mem_write)
+  );
+
+  // BUFFERS
+  ak_line_buffer #(
+      .TRACKERS(TRACKERS)
+  ) u_line_buffer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_lane0  (lbuf_wr_lane0),
+      .wr_lane1  (lbuf_wr_lane1),
+      .wr_mem0   (lbuf_wr_mem0),
+      .wr_mem1   (lbuf_wr_mem1),
+      .wr_amo    (lbuf_wr_amo),
+      .wr_snoop  (lbuf_wr_snoop),
+      .rd_mem0   (lbuf_rd_mem0),
+      .rd_mem1   (lbuf_rd_mem1),
+      .rd_egress0(lbuf_rd_egress0),
+      .rd_egress1(lbuf_rd_egress1),
+      .rd_amo    (lbuf_rd_amo)
+  );
+
+  ak_operand_buffer #(
+      .TRACKERS(TRACKERS)
+  ) u_operand_buffer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_lane0(opbuf_wr_lane0),
+      .wr_lane1(opbuf_wr_lane1),
+      .rd      (opbuf_rd_amo)
+  );
+
+  // ATOMIC UNIT
+  ak_amo_unit u_amo_unit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .amo       (amo),
+      .line_rd   (lbuf_rd_amo),
+      .line_wr   (lbuf_wr_amo),
+      .operand_rd(opbuf_rd_amo),
+      .old_value (amo_old)
+  );
+
+  // Old values of host 0 go to its egress, everything else to lane 1
+  logic old_to_host0;
+
+  assign old_to_host0        = amo_old.rsp.source == SrcHost0;
+  assign amo_old_host0.valid = amo_old.valid && old_to_host0;
+  assign amo_old_host0.rsp   = amo_old.rsp;
+  assign amo_old_lane1.valid = amo_old.valid && !old_to_host0;
+  assign amo_old_lane1.rsp   = amo_old.rsp;
+  assign amo_old.ready       = old_to_host0 ? amo_old_host0.ready : amo_old_lane1.ready;
+
+  // MEMORY CHANNELS
+  ak_mem_channel #(
+      .CHANNEL (0),
+      .TRACKERS(TRACKERS)
+  ) u_mem0 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_cmd (rd_cmd0),
+      .wr_cmd (wr_cmd0),
+      .cpl    (mem_cpl0),
+      .slot_wr(lbuf_wr_mem0),
+      .slot_rd(lbuf_rd_mem0),
+      .awid   (mem_awid[0]),
+      .awaddr (mem_awaddr[0]),
+      .awlen  (mem_awlen[0]),
+      .awsize (mem_awsize[0]),
+      .awburst(mem_awburst[0]),
+      .awvalid(mem_awvalid[0]),
+      .awready(mem_awready[0]),
+      .wdata  (mem_wdata[0]),
+      .wstrb  (mem_wstrb[0]),
+      .wlast  (mem_wlast[0]),
+      .wuser  (mem_wuser[0]),
+      .wvalid (mem_wvalid[0]),
+      .wready (mem_wready[0]),
+      .bid    (mem_bid[0]),
+      .bresp  (mem_bresp[0]),
+      .bvalid (mem_bvalid[0]),
+      .bready (mem_bready[0]),
+      .arid   (mem_arid[0]),
+      .araddr (mem_araddr[0]),
+      .arlen  (mem_arlen[0]),
+      .arsize (mem_arsize[0]),
+      .arburst(mem_arburst[0]),
+      .arvalid(mem_arvalid[0]),
+      .arready(mem_arready[0]),
+      .rid    (mem_rid[0]),
+      .rdata  (mem_rdata[0]),
+      .rresp  (mem_rresp[0]),
+      .rlast  (mem_rlast[0]),
+      .ruser  (mem_ruser[0]),
+      .rvalid (mem_rvalid[0]),
+      .rready (mem_rready[0])
+  );
+
+  ak_mem_channel #(
+      .CHANNEL (1),
+      .TRACKERS(TRACKERS)
+  ) u_mem1 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_cmd (rd_cmd1),
+      .wr_cmd (wr_cmd1),
+      .cpl    (mem_cpl1),
+      .slot_wr(lbuf_wr_mem1),
+      .slot_rd(lbuf_rd_mem1),
+      .awid   (mem_awid[1]),
+      .awaddr (mem_awaddr[1]),
+      .awlen  (mem_awlen[1]),
+      .awsize (mem_awsize[1]),
+      .awburst(mem_awburst[1]),
+      .awvalid(mem_awvalid[1]),
+      .awready(mem_awready[1]),
+      .wdata  (mem_wdata[1]),
+      .wstrb  (mem_wstrb[1]),
+      .wlast  (mem_wlast[1]),
+      .wuser  (mem_wuser[1]),
+      .wvalid (mem_wvalid[1]),
+      .wready (mem_wready[1]),
+      .bid    (mem_bid[1]),
+      .bresp  (mem_bresp[1]),
+      .bvalid (mem_bvalid[1]),
+      .bready (mem_bready[1]),
+      .arid   (mem_arid[1]),
+      .araddr (mem_araddr[1]),
+      .arlen  (mem_arlen[1]),
+      .arsize (mem_arsize[1]),
+      .arburst(mem_arburst[1]),
+      .arvalid(mem_arvalid[1]),
+      .arready(mem_arready[1]),
+      .rid    (mem_rid[1]),
+      .rdata  (mem_rdata[1]),
+      .rresp  (mem_rresp[1]),
+      .rlast  (mem_rlast[1]),
+      .ruser  (mem_ruser[1]),
+      .rvalid (mem_rvalid[1]),
+      .rready (mem_rready[1])
+  );
+
+  // REGISTERS
+  always_comb begin
+    events = '0;
+    events[EvtHost0Req] = host_req_event[0];
+    events[EvtLane1Req] = (HOSTS == 2) ? host_req_event[HOSTS-1] : 1'b0;
+    events[EvtAtomic] = evt_atomic;
+    events[EvtMemRead] = evt_mem_read;
+    events[EvtMemWrite] = evt_mem_write;
+  end
+
+  ak_regs #(
+      .HOSTS    (HOSTS),
+      .HAS_ACCEL(HAS_ACCEL),
+      .TRACKERS (TRACKERS)
+  ) u_regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .psel         (apb_psel),
+      .penable      (apb_penable),
+      .pwrite       (apb_pwrite),
+      .paddr        (apb_paddr),
+      .pwdata       (apb_pwdata),
+      .pstrb        (apb_pstrb),
+      .pready       (apb_pready),
+      .prdata       (apb_prdata),
+      .pslverr      (apb_pslverr),
+      .cfg          (cfg),
+      .elog_ingress0(elog_ingress0),
+      .elog_ingress1(elog_ingress1),
+      .elog_tracker (elog_tracker),
+      .elog_snoop   (elog_snoop),
+      .elog_filter  (elog_filter),
+      .elog_accel   (elog_accel),
+      .init_done    (init_done),
+      .idle         (idle),
+      .events       (events),
+      .irq          (irq)
+  );
+
+endmodule

@@ -1,0 +1,9 @@
+-f rtl/macros.f
+-f rtl/common_chk.f
+-f rtl/buffer/buffer_chk.f
+-f rtl/mem/mem_chk.f
+-f rtl/amo/amo_chk.f
+-f rtl/tracker/tracker_chk.f
+-f rtl/ingress/ingress_chk.f
+-f rtl/egress/egress_chk.f
+-f rtl/regs/regs_chk.f
