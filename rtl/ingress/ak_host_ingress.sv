@@ -1,0 +1,431 @@
+// Host ingress: credited input FIFOs, checks and hand-off to allocation.
+module ak_host_ingress
+  import ak_pkg::*;
+  import ak_ingress_pkg::*;
+#(
+    parameter source_e SOURCE = SrcHost0,
+    parameter bit TWO_HOSTS = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg,  // ingress reads the enable, its windows and its containment bit
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic init_done,
+
+    // REQ
+    input  logic                     req_valid,
+    output logic                     req_ready,
+    input  logic [  OpcodeWidth-1:0] req_opcode,
+    input  logic [ HostTagWidth-1:0] req_tag,
+    input  logic [HostAddrWidth-1:0] req_addr,
+    output logic                     req_credit,
+
+    // RWD
+    input  logic                     rwd_valid,
+    output logic                     rwd_ready,
+    input  logic [  OpcodeWidth-1:0] rwd_opcode,
+    input  logic [ HostTagWidth-1:0] rwd_tag,
+    input  logic [HostAddrWidth-1:0] rwd_addr,
+    input  logic [   AmoOpWidth-1:0] rwd_amo_op,
+    input  logic [ AmoSizeWidth-1:0] rwd_amo_size,
+    input  logic [    LineWidth-1:0] rwd_data,
+    input  logic                     rwd_poison,
+    input  logic                     rwd_last,
+    output logic                     rwd_credit,
+
+    // BIRSP
+    input  logic                     birsp_valid,
+    output logic                     birsp_ready,
+    input  logic [SnoopTagWidth-1:0] birsp_tag,
+    input  logic [              1:0] birsp_state,
+    input  logic [    LineWidth-1:0] birsp_data,
+    input  logic                     birsp_poison,
+    output logic                     birsp_credit,
+
+    ak_alloc_if.lane       alloc,
+    ak_lbuf_wr_if.client   lbuf_wr,
+    ak_opbuf_wr_if.client  opbuf_wr,
+    ak_rsp_if.src          err_rsp,
+    ak_elog_if.src         elog,
+    ak_tag_free_if.ingress tag_free,
+    ak_birsp_if.ingress    birsp,
+
+    output logic req_event
+);
+
+  localparam int unsigned FillDepth = 4;
+  localparam int unsigned PrivateIndex = (SOURCE == SrcHost1) ? 1 : 0;
+
+  // Arbitration slots
+  localparam int unsigned SlotReq = 0;
+  localparam int unsigned SlotRwd = 1;
+  localparam int unsigned SlotReqWriteback = 2;
+  localparam int unsigned SlotRwdWriteback = 3;
+  localparam int unsigned NumSlots = 4;
+  localparam int unsigned SlotWidth = $clog2(NumSlots);
+
+  localparam int unsigned ReqCountWidth = $clog2(ReqCredits + 1);
+  localparam int unsigned RwdCountWidth = $clog2(RwdCredits + 1);
+  localparam int unsigned BirspCountWidth = $clog2(BirspCredits + 1);
+
+  logic                              opened_q;
+  logic                              credit_enable;
+
+  req_word_t                         req_word;
+  logic                              req_is_writeback;
+  logic                              req_push;
+  rwd_word_t                         rwd_word;
+  logic                              rwd_is_writeback;
+  logic                              rwd_push;
+  logic                              discarding_q;
+
+  logic        [       NumSlots-1:0] push_ready;
+  logic        [       NumSlots-1:0] head_valid;
+  logic        [       NumSlots-1:0] head_pop;
+  req_word_t                         req_head;
+  rwd_word_t                         rwd_head;
+  req_word_t                         req_writeback_head;
+  rwd_header_t                       rwd_writeback_head;
+  header_t     [       NumSlots-1:0] slot_header;
+
+  logic        [  ReqCountWidth-1:0] unused_req_count;
+  logic        [  RwdCountWidth-1:0] unused_rwd_count;
+  logic        [  ReqCountWidth-1:0] unused_req_writeback_count;
+  logic        [  RwdCountWidth-1:0] unused_rwd_writeback_count;
+  logic        [BirspCountWidth-1:0] unused_birsp_count;
+  logic        [       NumSlots-1:0] unused_full;
+  logic        [       NumSlots-1:0] unused_empty;
+  logic                              unused_birsp_full;
+  logic                              unused_birsp_empty;
+
+  logic        [       NumSlots-1:0] grant;
+  logic        [      SlotWidth-1:0] grant_index;
+  logic                              grant_discard;
+
+  logic                              decode_valid;
+  logic                              decode_ready;
+  logic                              validate_valid;
+  logic                              validate_ready;
+  decoded_t                          decoded;
+  logic        [      LineWidth-1:0] decoded_data;
+
+  logic                              lookup_in_use;
+  logic        [   HostTagWidth-1:0] lookup_tag;
+  logic                              tag_set_valid;
+  logic        [   HostTagWidth-1:0] tag_set_tag;
+
+  logic                              fill_push_valid;
+  logic                              fill_push_ready;
+  fill_t                             fill_push;
+
+  birsp_t                            birsp_word;
+  logic                              birsp_push_ready;
+
+  // ENABLE
+  // Ready stays high once the port has opened, because a host may still hold
+  // credits after ENABLE is cleared.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      opened_q <= 1'b0;
+    end else if (init_done && cfg.enable) begin
+      opened_q <= 1'b1;
+    end
+  end
+
+  assign credit_enable = init_done && cfg.enable;
+
+  // REQ ENTRY
+  assign req_word.opcode = req_opcode;
+  assign req_word.tag = req_tag;
+  assign req_word.addr = req_addr;
+  assign req_is_writeback = req_opcode == OpEvict;
+  assign req_ready = opened_q && push_ready[SlotReq] && push_ready[SlotReqWriteback];
+  assign req_push = req_valid && req_ready;
+
+  // RWD ENTRY
+  // Every beat after a beat with last low is discarded up to and including the
+  // next beat with last high. Discarded beats still pass through the FIFO, so a
+  // channel never releases more than one credit a cycle.
+  assign rwd_word.discard = discarding_q;
+  assign rwd_word.header.opcode = rwd_opcode;
+  assign rwd_word.header.tag = rwd_tag;
+  assign rwd_word.header.addr = rwd_addr;
+  assign rwd_word.header.amo_op = rwd_amo_op;
+  assign rwd_word.header.amo_size = rwd_amo_size;
+  assign rwd_word.header.poison = rwd_poison;
+  assign rwd_word.header.last = rwd_last;
+  assign rwd_word.data = rwd_data;
+  assign rwd_is_writeback = !discarding_q && (rwd_opcode == OpWrEvict);
+  assign rwd_ready = opened_q && push_ready[SlotRwd] && push_ready[SlotRwdWriteback];
+  assign rwd_push = rwd_valid && rwd_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      discarding_q <= 1'b0;
+    end else if (rwd_push) begin
+      discarding_q <= !rwd_last;
+    end
+  end
+
+  // INPUT FIFOS
+  ak_fifo #(
+      .WIDTH($bits(req_word_t)),
+      .DEPTH(ReqCredits)
+  ) u_req_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(req_push && !req_is_writeback),
+      .push_ready(push_ready[SlotReq]),
+      .push_data (req_word),
+      .pop_valid (head_valid[SlotReq]),
+      .pop_ready (head_pop[SlotReq]),
+      .pop_data  (req_head),
+      .count     (unused_req_count),
+      .full      (unused_full[SlotReq]),
+      .empty     (unused_empty[SlotReq])
+  );
+
+  ak_fifo #(
+      .WIDTH($bits(rwd_word_t)),
+      .DEPTH(RwdCredits)
+  ) u_rwd_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rwd_push && !rwd_is_writeback),
+      .push_ready(push_ready[SlotRwd]),
+      .push_data (rwd_word),
+      .pop_valid (head_valid[SlotRwd]),
+      .pop_ready (head_pop[SlotRwd]),
+      .pop_data  (rwd_head),
+      .count     (unused_rwd_count),
+      .full      (unused_full[SlotRwd]),
+      .empty     (unused_empty[SlotRwd])
+  );
+
+  // WRITEBACK QUEUES
+  // WR_EVICT data is not kept, because writebacks are refused until the snoop
+  // filter exists.
+  ak_fifo #(
+      .WIDTH($bits(req_word_t)),
+      .DEPTH(ReqCredits)
+  ) u_req_writeback_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(req_push && req_is_writeback),
+      .push_ready(push_ready[SlotReqWriteback]),
+      .push_data (req_word),
+      .pop_valid (head_valid[SlotReqWriteback]),
+      .pop_ready (head_pop[SlotReqWriteback]),
+      .pop_data  (req_writeback_head),
+      .count     (unused_req_writeback_count),
+      .full      (unused_full[SlotReqWriteback]),
+      .empty     (unused_empty[SlotReqWriteback])
+  );
+
+  ak_fifo #(
+      .WIDTH($bits(rwd_header_t)),
+      .DEPTH(RwdCredits)
+  ) u_rwd_writeback_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rwd_push && rwd_is_writeback),
+      .push_ready(push_ready[SlotRwdWriteback]),
+      .push_data (rwd_word.header),
+      .pop_valid (head_valid[SlotRwdWriteback]),
+      .pop_ready (head_pop[SlotRwdWriteback]),
+      .pop_data  (rwd_writeback_head),
+      .count     (unused_rwd_writeback_count),
+      .full      (unused_full[SlotRwdWriteback]),
+      .empty     (unused_empty[SlotRwdWriteback])
+  );
+
+  // HEADERS
+  function automatic header_t from_req(req_word_t word);
+    header_t header;
+    header = '0;
+    header.opcode = word.opcode;
+    header.tag = word.tag;
+    header.addr = word.addr;
+    header.last = 1'b1;
+    return header;
+  endfunction
+
+  function automatic header_t from_rwd(rwd_header_t word);
+    header_t header;
+    header.is_rwd = 1'b1;
+    header.opcode = word.opcode;
+    header.tag = word.tag;
+    header.addr = word.addr;
+    header.amo_op = word.amo_op;
+    header.amo_size = word.amo_size;
+    header.poison = word.poison;
+    header.last = word.last;
+    return header;
+  endfunction
+
+  assign slot_header[SlotReq] = from_req(req_head);
+  assign slot_header[SlotRwd] = from_rwd(rwd_head.header);
+  assign slot_header[SlotReqWriteback] = from_req(req_writeback_head);
+  assign slot_header[SlotRwdWriteback] = from_rwd(rwd_writeback_head);
+
+  // ARBITRATION
+  ak_rr_arb #(
+      .NUM_REQ(NumSlots)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (head_valid),
+      .advance    (head_pop != '0),
+      .grant      (grant),
+      .grant_index(grant_index)
+  );
+
+  // A discarded beat leaves without a decode slot.
+  assign grant_discard = grant[SlotRwd] && rwd_head.discard;
+  assign head_pop = grant & {NumSlots{decode_ready || grant_discard}};
+  assign decode_valid = (grant != '0) && !grant_discard;
+
+  // CREDIT RETURN
+  ak_credit_rx #(
+      .CREDITS(ReqCredits)
+  ) u_req_credit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (credit_enable),
+      .credit_release(head_pop[SlotReq] || head_pop[SlotReqWriteback]),
+      .credit_out    (req_credit)
+  );
+
+  ak_credit_rx #(
+      .CREDITS(RwdCredits)
+  ) u_rwd_credit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (credit_enable),
+      .credit_release(head_pop[SlotRwd] || head_pop[SlotRwdWriteback]),
+      .credit_out    (rwd_credit)
+  );
+
+  ak_credit_rx #(
+      .CREDITS(BirspCredits)
+  ) u_birsp_credit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (credit_enable),
+      .credit_release(birsp.valid && birsp.ready),
+      .credit_out    (birsp_credit)
+  );
+
+  // DECODE AND WINDOW
+  ak_ingress_decode #(
+      .TWO_HOSTS(TWO_HOSTS)
+  ) u_decode (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .private_window(cfg.private_window[PrivateIndex]),
+      .shared_window (cfg.shared_window[0]),
+      .contained     (cfg.contained[SOURCE]),
+      .in_valid      (decode_valid),
+      .in_ready      (decode_ready),
+      .in_header     (slot_header[grant_index]),
+      .in_data       (rwd_head.data),
+      .out_valid     (validate_valid),
+      .out_ready     (validate_ready),
+      .out_message   (decoded),
+      .out_data      (decoded_data)
+  );
+
+  // TAGS IN FLIGHT
+  ak_ingress_tags u_tags (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lookup_tag     (lookup_tag),
+      .lookup_in_use  (lookup_in_use),
+      .set_valid      (tag_set_valid),
+      .set_tag        (tag_set_tag),
+      .ndr_clear_valid(tag_free.ndr_valid),
+      .ndr_clear_tag  (tag_free.ndr_tag),
+      .drs_clear_valid(tag_free.drs_valid),
+      .drs_clear_tag  (tag_free.drs_tag)
+  );
+
+  // OUTPUT STAGE
+  ak_ingress_validate #(
+      .SOURCE(SOURCE)
+  ) u_validate (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (validate_valid),
+      .in_ready       (validate_ready),
+      .in_message     (decoded),
+      .in_data        (decoded_data),
+      .lookup_tag     (lookup_tag),
+      .lookup_in_use  (lookup_in_use),
+      .tag_set_valid  (tag_set_valid),
+      .tag_set_tag    (tag_set_tag),
+      .alloc_valid    (alloc.valid),
+      .alloc_ready    (alloc.ready),
+      .alloc_req      (alloc.req),
+      .alloc_entry    (alloc.entry),
+      .fill_push_valid(fill_push_valid),
+      .fill_push_ready(fill_push_ready),
+      .fill_push      (fill_push),
+      .rsp_valid      (err_rsp.valid),
+      .rsp_ready      (err_rsp.ready),
+      .rsp            (err_rsp.rsp),
+      .log_valid      (elog.valid),
+      .log_ready      (elog.ready),
+      .log_entry      (elog.entry),
+      .message_done   (req_event)
+  );
+
+  // Reports are held back rather than dropped.
+  assign elog.lost = 1'b0;
+
+  // SLOT FILL
+  ak_ingress_fill #(
+      .DEPTH(FillDepth)
+  ) u_fill (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (fill_push_valid),
+      .push_ready (fill_push_ready),
+      .push       (fill_push),
+      .lbuf_valid (lbuf_wr.valid),
+      .lbuf_ready (lbuf_wr.ready),
+      .lbuf_entry (lbuf_wr.entry),
+      .lbuf_data  (lbuf_wr.data),
+      .opbuf_valid(opbuf_wr.valid),
+      .opbuf_ready(opbuf_wr.ready),
+      .opbuf_entry(opbuf_wr.entry),
+      .opbuf_data (opbuf_wr.data),
+      .fill_valid (alloc.fill_valid),
+      .fill_entry (alloc.fill_entry)
+  );
+
+  // BIRSP
+  assign birsp_word.tag = birsp_tag;
+  assign birsp_word.state = snoop_rsp_e'(birsp_state);
+  assign birsp_word.data = birsp_data;
+  assign birsp_word.poison = birsp_poison;
+  assign birsp_ready = opened_q && birsp_push_ready;
+
+  ak_fifo #(
+      .WIDTH($bits(birsp_t)),
+      .DEPTH(BirspCredits)
+  ) u_birsp_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(birsp_valid && birsp_ready),
+      .push_ready(birsp_push_ready),
+      .push_data (birsp_word),
+      .pop_valid (birsp.valid),
+      .pop_ready (birsp.ready),
+      .pop_data  (birsp.rsp),
+      .count     (unused_birsp_count),
+      .full      (unused_birsp_full),
+      .empty     (unused_birsp_empty)
+  );
+
+endmodule

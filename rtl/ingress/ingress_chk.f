@@ -1,0 +1,3 @@
+rtl/ingress/ak_host_ingress_chk.sv
+rtl/ingress/ak_ingress_tags_chk.sv
+rtl/ingress/ak_ingress_bind.sv
