@@ -185,7 +185,7 @@ module ak_regs
 
   // Every report is taken at one a cycle; a full log drops it and counts
   assign report_take = |report_valid;
-  assign taken_entry = report_entry[report_index];
+  assign taken_entry = (32'(report_index) < NumElogPorts) ? report_entry[report_index] : '0;
 
   assign elog_ingress0.ready = report_grant[0];
   assign elog_ingress1.ready = report_grant[1];
@@ -236,7 +236,8 @@ module ak_regs
   logic [NumSources-1:0] contain_hit;
   logic                  contain_class;
 
-  assign contain_class = contain_mask_q[taken_entry.class_id];
+  assign contain_class = (32'(taken_entry.class_id) < NumErrClasses) &&
+      contain_mask_q[taken_entry.class_id];
 
   always_comb begin
     contain_hit = '0;
@@ -350,17 +351,23 @@ module ak_regs
   assign irq = |(irq_status_q & irq_enable_q);
 
   // CYCLE AND EVENT COUNTERS
+  // The clear takes effect a cycle after the write, which no APB read can see,
+  // and keeps the address decode off the counter carry chains.
+  logic event_clear_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cycle_q       <= '0;
+      event_clear_q <= 1'b0;
       event_count_q <= '0;
     end else begin
-      cycle_q <= cycle_q + CycleWidth'(1);
-      for (int event_index = 0; event_index < NumEvents; event_index++) begin
-        if (write_access && word_addr == AddrEventClear && pwdata[0]) begin
-          event_count_q[event_index] <= '0;
-        end else if (events[event_index]) begin
-          event_count_q[event_index] <= event_count_q[event_index] + 32'd1;
+      cycle_q       <= cycle_q + CycleWidth'(1);
+      event_clear_q <= write_access && word_addr == AddrEventClear && pwdata[0];
+      for (int counter = 0; counter < NumEvents; counter++) begin
+        if (event_clear_q) begin
+          event_count_q[counter] <= '0;
+        end else if (events[counter]) begin
+          event_count_q[counter] <= event_count_q[counter] + 32'd1;
         end
       end
     end
@@ -368,9 +375,15 @@ module ak_regs
 
   // READ MUX
   // Event registers sit on a 128-byte aligned block, so the word index is direct
-  logic [4:0] event_index;
+  logic    [ 4:0] event_index;
+  logic    [31:0] event_read;
+  logic    [ 1:0] window_index;
+  window_t        window_read;
 
-  assign event_index = word_addr[6:2];
+  assign event_index  = word_addr[6:2];
+  assign event_read   = (32'(event_index) < NumEvents) ? event_count_q[event_index] : '0;
+  assign window_index = word_addr[5:4] - 2'd2;
+  assign window_read  = (32'(window_index) < NumWindows) ? window_q[window_index] : '0;
 
   always_comb begin
     read_value  = '0;
@@ -431,14 +444,14 @@ module ak_regs
         if (word_addr >= AddrWindowBase &&
             word_addr < AddrWindowBase + ApbAddrWidth'(16 * NumWindows)) begin
           unique case (word_addr[3:2])
-            2'd0: read_value[HostGranuleWidth-1:0] = window_q[word_addr[5:4]-2'd2].host_base;
-            2'd1: read_value[DpaGranuleWidth-1:0] = window_q[word_addr[5:4]-2'd2].size;
-            2'd2: read_value[DpaGranuleWidth-1:0] = window_q[word_addr[5:4]-2'd2].dpa_base;
-            default: read_value[0] = window_q[word_addr[5:4]-2'd2].valid;
+            2'd0: read_value[HostGranuleWidth-1:0] = window_read.host_base;
+            2'd1: read_value[DpaGranuleWidth-1:0] = window_read.size;
+            2'd2: read_value[DpaGranuleWidth-1:0] = window_read.dpa_base;
+            default: read_value[0] = window_read.valid;
           endcase
         end else if (word_addr >= AddrEventBase &&
                      word_addr < AddrEventBase + ApbAddrWidth'(4 * NumEvents)) begin
-          read_value = event_count_q[event_index];
+          read_value = event_read;
         end else begin
           addr_mapped = 1'b0;
         end
