@@ -1,0 +1,826 @@
+Akaroa-DCOH interface specification
+===================================
+
+Akaroa-DCOH sits between the host link and two memory channels of a memory
+expander. It tracks every host request to device memory, executes far atomics
+next to memory and, once the snoop filter is in, keeps host caches coherent
+with back-invalidate snoops. This document states what is seen at the ports
+and registers. The testbench and the reference model are written from it, and
+where it and the RTL disagree this document decides which one changes.
+
+Everything runs on one clock (``clk``, 400 MHz) with one synchronous
+active-low reset (``rst_n``). All ports are synchronous to ``clk``.
+
+Builds and parameters
+---------------------
+
+Two tops are built from one source tree. Both instantiate the same core.
+
+.. csv-table::
+   :header: "Top", "Host ports", "Lane 1", "Accelerator port"
+
+   "``ak_dcoh_1h``", "1 (``h0_``)", "accelerator", "yes (``acc_``)"
+   "``ak_dcoh_2h``", "2 (``h0_``, ``h1_``)", "host 1", "no"
+
+A lane is one allocation port of the request tracker. Lane 0 is always host 0.
+
+.. csv-table::
+   :header: "Parameter", "Full size", "Place and route", "Meaning"
+
+   "``TRACKERS``", "256", "64", "request tracker entries"
+   "``FILTER_SETS``", "4096", "512", "snoop filter sets of 16 ways"
+
+The simulation build runs at full size unless a test says otherwise. The
+filter capacity test uses ``FILTER_SETS = 64`` (1,024 lines) with a footprint
+of 4,096 lines. Tests that fill the tracker also run at ``TRACKERS = 64``.
+
+Ports
+-----
+
+Host port
+~~~~~~~~~
+
+Each host port ``hN_`` (N = 0, or 0 and 1 in the 2H build) has six channels.
+Direction is seen from the block.
+
+.. csv-table::
+   :header: "Channel", "Signal", "Dir", "Width", "Meaning"
+   :widths: 8 22 5 6 40
+
+   "Req", "``hN_req_valid``", "in", "1", "message valid"
+   "", "``hN_req_ready``", "out", "1", "block ready"
+   "", "``hN_req_opcode``", "in", "4", "opcode"
+   "", "``hN_req_tag``", "in", "10", "host tag"
+   "", "``hN_req_addr``", "in", "52", "host physical byte address"
+   "", "``hN_req_credit``", "out", "1", "credit return pulse"
+   "RwD", "``hN_rwd_valid``", "in", "1", "beat valid"
+   "", "``hN_rwd_ready``", "out", "1", "block ready"
+   "", "``hN_rwd_opcode``", "in", "4", "opcode"
+   "", "``hN_rwd_tag``", "in", "10", "host tag"
+   "", "``hN_rwd_addr``", "in", "52", "host physical byte address"
+   "", "``hN_rwd_amo_op``", "in", "4", "atomic operation"
+   "", "``hN_rwd_amo_size``", "in", "2", "atomic size"
+   "", "``hN_rwd_data``", "in", "512", "line data or atomic operands"
+   "", "``hN_rwd_poison``", "in", "1", "data poisoned"
+   "", "``hN_rwd_last``", "in", "1", "last beat of the message"
+   "", "``hN_rwd_credit``", "out", "1", "credit return pulse"
+   "BIRsp", "``hN_birsp_valid``", "in", "1", "snoop response valid"
+   "", "``hN_birsp_ready``", "out", "1", "block ready"
+   "", "``hN_birsp_tag``", "in", "8", "snoop tag"
+   "", "``hN_birsp_state``", "in", "2", "response state"
+   "", "``hN_birsp_data``", "in", "512", "dirty line"
+   "", "``hN_birsp_poison``", "in", "1", "dirty line poisoned"
+   "", "``hN_birsp_credit``", "out", "1", "credit return pulse"
+   "NDR", "``hN_ndr_valid``", "out", "1", "response valid"
+   "", "``hN_ndr_ready``", "in", "1", "host ready"
+   "", "``hN_ndr_opcode``", "out", "2", "``CMP`` or ``ERR``"
+   "", "``hN_ndr_tag``", "out", "10", "host tag"
+   "", "``hN_ndr_err_code``", "out", "4", "error code"
+   "", "``hN_ndr_credit``", "in", "1", "credit return pulse"
+   "DRS", "``hN_drs_valid``", "out", "1", "data response valid"
+   "", "``hN_drs_ready``", "in", "1", "host ready"
+   "", "``hN_drs_tag``", "out", "10", "host tag"
+   "", "``hN_drs_data``", "out", "512", "line data or old value"
+   "", "``hN_drs_poison``", "out", "1", "data poisoned"
+   "", "``hN_drs_state``", "out", "2", "granted state"
+   "", "``hN_drs_credit``", "in", "1", "credit return pulse"
+   "BISnp", "``hN_bisnp_valid``", "out", "1", "snoop valid"
+   "", "``hN_bisnp_ready``", "in", "1", "host ready"
+   "", "``hN_bisnp_opcode``", "out", "2", "``INV`` or ``INV_SET``"
+   "", "``hN_bisnp_tag``", "out", "8", "snoop tag"
+   "", "``hN_bisnp_addr``", "out", "52", "host address of the line or set"
+   "", "``hN_bisnp_credit``", "in", "1", "credit return pulse"
+
+Memory channel
+~~~~~~~~~~~~~~
+
+Both builds have two AXI4 master channels ``m0_`` and ``m1_``.
+
+.. csv-table::
+   :header: "Signal", "Dir", "Width", "Signal", "Dir", "Width"
+
+   "``mC_awid``", "out", "6", "``mC_arid``", "out", "6"
+   "``mC_awaddr``", "out", "40", "``mC_araddr``", "out", "40"
+   "``mC_awlen``", "out", "8", "``mC_arlen``", "out", "8"
+   "``mC_awsize``", "out", "3", "``mC_arsize``", "out", "3"
+   "``mC_awburst``", "out", "2", "``mC_arburst``", "out", "2"
+   "``mC_awvalid``", "out", "1", "``mC_arvalid``", "out", "1"
+   "``mC_awready``", "in", "1", "``mC_arready``", "in", "1"
+   "``mC_wdata``", "out", "512", "``mC_rid``", "in", "6"
+   "``mC_wstrb``", "out", "64", "``mC_rdata``", "in", "512"
+   "``mC_wlast``", "out", "1", "``mC_rresp``", "in", "2"
+   "``mC_wuser``", "out", "1", "``mC_rlast``", "in", "1"
+   "``mC_wvalid``", "out", "1", "``mC_ruser``", "in", "1"
+   "``mC_wready``", "in", "1", "``mC_rvalid``", "in", "1"
+   "``mC_bid``", "in", "6", "``mC_rready``", "out", "1"
+   "``mC_bresp``", "in", "2", "", "", ""
+   "``mC_bvalid``", "in", "1", "", "", ""
+   "``mC_bready``", "out", "1", "", "", ""
+
+Accelerator slave
+~~~~~~~~~~~~~~~~~
+
+The 1H build has an AXI5 slave ``acc_`` with the usual write address, write
+data, write response, read address and read data channels. IDs are 8 bits,
+addresses 40 bits (device physical address), data 512 bits with a 64-bit
+strobe. ``acc_awatop`` (6 bits) carries the atomic type. ``acc_wpoison`` and
+``acc_rpoison`` are 8 bits, one per 64 bits of data. The 2H build has no
+``acc_`` ports.
+
+APB and interrupt
+~~~~~~~~~~~~~~~~~
+
+.. csv-table::
+   :header: "Signal", "Dir", "Width", "Meaning"
+
+   "``apb_psel``", "in", "1", "select"
+   "``apb_penable``", "in", "1", "access phase"
+   "``apb_pwrite``", "in", "1", "write"
+   "``apb_paddr``", "in", "12", "byte address"
+   "``apb_pwdata``", "in", "32", "write data"
+   "``apb_pstrb``", "in", "4", "write strobe (ignored, every write is a full word)"
+   "``apb_pready``", "out", "1", "transfer done"
+   "``apb_prdata``", "out", "32", "read data"
+   "``apb_pslverr``", "out", "1", "error"
+   "``irq``", "out", "1", "interrupt, level, active high"
+
+Host channels
+-------------
+
+Handshake and credits
+~~~~~~~~~~~~~~~~~~~~~
+
+Every channel is valid/ready, and a transfer happens in a cycle where both
+are high. Payload and valid must stay stable while valid is high and ready is
+low. On top of the handshake every channel is credited.
+
+- The sender may start a transfer only while it holds a credit, and each
+  transfer uses one. Credits come back as one-cycle pulses on the channel's
+  ``credit`` signal, at most one per cycle.
+- Inbound channels (Req, RwD, BIRsp): the block owes the host 16 credits per
+  channel after reset. It returns them one per cycle once ``STATUS.INIT_DONE``
+  and ``CTRL.ENABLE`` are both set. Afterwards it returns one credit for every
+  message (every beat on RwD) that leaves its input FIFO.
+- Inbound ready is high whenever the block is out of reset, initialized and
+  enabled, because each input FIFO holds exactly the owed credits. A host that
+  respects credits therefore never sees ready low in that state. A host that
+  sends without a credit breaks the protocol. The block then holds ready low
+  while the FIFO is full and loses no message, but no response bound applies.
+- Clearing ``CTRL.ENABLE`` stops credit returns only. Credits already held by
+  the host stay valid and their messages are accepted. Credits that fall due
+  while disabled are returned once ``ENABLE`` is set again.
+- Outbound channels (NDR, DRS, BISnp): the block starts with no credit and
+  sends only while it holds one. The host returns credits on
+  ``hN_<ch>_credit``. The block counts up to 255 credits per channel, and the
+  host must not return more than that. The host may also hold ready low.
+
+Messages from host to block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Req carries requests without data. RwD carries requests with data, always as
+exactly one beat per message with ``last`` = 1. The low 6 bits of the address
+are ignored except by atomics, which take the byte offset from them.
+
+.. csv-table:: Opcodes
+   :header: "Opcode", "Value", "Channel", "Meaning", "Response"
+
+   "``RD``", "0x0", "Req", "uncached line read", "DRS, state ``GrantI``"
+   "``RD_S``", "0x1", "Req", "read, cache shared", "DRS, ``GrantS`` (planned)"
+   "``RD_E``", "0x2", "Req", "read, cache exclusive", "DRS, ``GrantE`` (planned)"
+   "``EVICT``", "0x3", "Req", "clean eviction", "NDR ``CMP`` (planned)"
+   "``WR``", "0x8", "RwD", "full-line write", "NDR ``CMP``"
+   "``WR_EVICT``", "0x9", "RwD", "dirty writeback", "NDR ``CMP`` (planned)"
+   "``ATOMIC``", "0xA", "RwD", "far atomic", "DRS with the old value, ``GrantI``"
+
+Every other value is reserved. A Req opcode on RwD and an RwD opcode on Req
+are reserved too. ``RD_S``, ``RD_E``, ``EVICT`` and ``WR_EVICT`` need the snoop
+filter, which is not built yet. Until it is, they are answered
+``ERR(Unsupported)`` like a reserved opcode.
+
+The BIRsp channel carries snoop responses (see Snoops).
+
+.. csv-table:: BIRsp states
+   :header: "State", "Value", "Meaning"
+
+   "``RspI``", "0", "clean, line no longer held, data ignored"
+   "``RspIDirty``", "1", "dirty, ``data`` and ``poison`` hold the full line, line no longer held"
+   "reserved", "2, 3", "logged and dropped"
+
+Messages from block to host
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+NDR carries completions without data (``CMP`` = 0, ``ERR`` = 1, values 2 and
+3 unused). ``err_code`` is 0 with ``CMP``. DRS carries data with a granted
+state (``GrantI`` = 0, ``GrantS`` = 1, ``GrantE`` = 2, 3 unused). BISnp carries
+snoops (``INV`` = 0, ``INV_SET`` = 1, 2 and 3 unused).
+
+.. csv-table:: Error codes on NDR
+   :header: "Code", "Value", "Cause"
+
+   "``Unsupported``", "1", "reserved or not yet supported opcode"
+   "``BeatCount``", "2", "RwD message with a beat that has ``last`` = 0"
+   "``AtomicForm``", "3", "reserved atomic operation or size, or misaligned offset"
+   "``Window``", "4", "address in no window of the host"
+   "``Poison``", "5", "poisoned write data or atomic operand"
+   "``Contained``", "6", "the source is contained"
+
+Values 0 and 7 to 15 are never sent with ``ERR``.
+
+Requests and their responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``RD`` returns the current line on DRS with ``GrantI``. ``poison`` is set
+  when the memory read returned poison or an error. The data of a poisoned
+  DRS is not defined.
+- ``WR`` writes the full line. ``CMP`` is sent after the memory write response
+  has returned. If the write data is poisoned, the line is written with its
+  poison flag and the response is ``ERR(Poison)``. A later full-line write
+  clears the flag.
+- ``ATOMIC`` returns DRS with the old value (see Atomics).
+- A memory write that returns ``SLVERR`` or ``DECERR`` is logged, and the
+  response stays ``CMP`` (or ``ERR(Poison)``). The content of that line is
+  then not defined.
+- Every accepted message gets exactly one response, except a message whose
+  tag is in flight (see Tags).
+
+Tags
+~~~~
+
+Each host has one space of 1,024 tags shared by Req and RwD. A tag is in
+flight from the handshake of its message until the handshake of its response
+on NDR or DRS. A message whose tag is in flight is a reuse. It is dropped with
+no response and logged, whatever else is wrong with it, and the request
+already holding the tag is not affected. The check is made in ingress some
+cycles after the handshake. When the response of the tag leaves fewer than 32
+cycles after the handshake of the reusing message, the block may treat that
+message either as a reuse or as a new request.
+
+When the first message and the reuse arrive on different channels of one
+host, and the reuse arrives before the first message was allocated or
+answered, which of the two is dropped is free. The testbench reuses only tags
+of requests already allocated.
+
+A malformed RwD message (see Bad input) is checked for reuse with the tag of
+its first beat. If that tag is free, the tag is in flight until its
+``ERR(BeatCount)`` leaves.
+
+Atomics
+~~~~~~~
+
+.. csv-table:: Atomic operations (``amo_op``)
+   :header: "Op", "Value", "New value"
+
+   "``ADD``", "0", "old + operand, modulo 2\ :sup:`w`"
+   "``SWAP``", "1", "operand"
+   "``AND``", "2", "old AND operand"
+   "``OR``", "3", "old OR operand"
+   "``XOR``", "4", "old XOR operand"
+   "``SMIN``", "5", "signed minimum"
+   "``SMAX``", "6", "signed maximum"
+   "``UMIN``", "7", "unsigned minimum"
+   "``UMAX``", "8", "unsigned maximum"
+   "``CAS``", "9", "swap value if old equals compare value, else no write"
+
+Values 10 to 15 are reserved.
+
+.. csv-table:: Atomic sizes (``amo_size``)
+   :header: "Value", "Width w", "Allowed ops", "Offset must be a multiple of"
+
+   "0", "32 bits", "all", "4"
+   "1", "64 bits", "all", "8"
+   "2", "128 bits", "``CAS`` only", "16"
+   "3", "reserved", "none", ""
+
+The byte offset is ``addr[5:0]``. A reserved op, a reserved size, a 128-bit
+op other than ``CAS`` or a misaligned offset gives ``ERR(AtomicForm)``.
+
+Operands sit at fixed places in the RwD data, little-endian, whatever the
+offset:
+
+- bytes 0 to w/8 - 1 hold the operand, which for ``CAS`` is the swap value;
+- for ``CAS``, bytes 16 to 16 + w/8 - 1 hold the compare value;
+- all other bytes are ignored, and only ``data[255:0]`` is kept.
+
+The operation reads ``old = line[8*offset +: w]``, computes the new value and
+writes it back in place. ``SMIN`` and ``SMAX`` compare as two's complement of
+width w. The response is a DRS with ``GrantI``, ``data[w-1:0]`` = old value
+and every other data bit 0.
+
+- A poisoned operand (``poison`` = 1 on the RwD beat) executes nothing, reads
+  and writes no memory and gets ``ERR(Poison)``.
+- If the line read from memory is poisoned (or the read returned an error),
+  nothing is executed or written and the DRS has ``poison`` = 1 and data 0.
+  Every same-line atomic that takes the line from this one behaves the same.
+- A failing ``CAS`` writes nothing to memory.
+
+Windows and translation
+-----------------------
+
+A window maps a range of host addresses onto device physical addresses
+(DPA, 40 bits, 64-byte lines). It is set by ``WIN_HBASE``, ``WIN_SIZE``,
+``WIN_DBASE`` and ``WIN_CTRL.VALID``, all in 1 MB granules. Host address A hits
+window w when
+
+- ``VALID`` is set, ``A[51:20] >= HBASE`` and ``A[51:20] - HBASE < SIZE``.
+
+The translated address is
+
+- ``DPA[39:20] = (A[51:20] - HBASE + DBASE) mod 2^20`` and
+  ``DPA[19:0] = A[19:0]``.
+
+.. csv-table::
+   :header: "Build", "Host 0 searches", "Host 1 searches"
+
+   "1H", "window 0", ""
+   "2H", "window 0, then window 2 (shared)", "window 1, then window 2 (shared)"
+
+When a host's private window and the shared window both hit, the private
+window wins. A miss in every window of the host gives ``ERR(Window)``. The
+window registers exist in both builds, and the 1H build ignores windows 1
+and 2. The accelerator addresses DPA directly.
+
+Software must not map a window over the bias table, and must keep window
+bases aligned to 1 MB so that host and device address bits agree on the
+filter set index. A window register written while requests to that window are
+in flight changes the translation of later decodes only, and which of the
+requests near the write see the new value is free.
+
+Ingress checks
+--------------
+
+Ingress validates each message in this order, and the first failing check
+decides the outcome. No failing message reaches the tracker, so none can touch
+memory.
+
+1. Tag reuse: dropped, no response.
+2. Beat count: ``ERR(BeatCount)``.
+3. Containment of the source: ``ERR(Contained)``.
+4. Reserved or unsupported opcode: ``ERR(Unsupported)``.
+5. Atomic form: ``ERR(AtomicForm)``.
+6. Window: ``ERR(Window)``.
+
+Poisoned data is checked after these and does not stop allocation. A poisoned
+``WR`` writes a poisoned line, and a poisoned ``ATOMIC`` is answered
+``ERR(Poison)`` by the tracker. Both are logged when the message is accepted.
+
+Ordering
+--------
+
+The tracker allocates accepted requests one per lane per cycle. The order of
+allocation is the commit order, and the testbench reads it from the commit
+monitor.
+
+- Requests to one line take effect in allocation order. Final memory equals
+  the serial application of all committed requests in that order, and every
+  response carries the value of that serial execution.
+- A read allocated after a write of the same line returns the written data,
+  even when the write already sent its ``CMP`` and its memory write response
+  is still outstanding. An entry stays in the line's chain until its own
+  memory write response has returned and its predecessor has retired.
+- Messages on one channel of one host are allocated in their channel order.
+  Between the Req and RwD channels of one host the order is free, because
+  each has its own FIFO. A host that needs a read to follow its write of the
+  same line must wait for the write's response.
+- Between lanes, allocation order decides. Two requests to one line
+  allocated in the same cycle are ordered lane 0 first.
+- Requests to different lines have no order.
+- Responses carry no order, not even for one line. The host matches them by
+  tag.
+- Every accepted tag gets exactly one response within the bound given under
+  Targets.
+- Same-line atomics behind an atomic execute back to back through the atomic
+  unit's forwarding path, each seeing its predecessor's result. A failing
+  ``CAS`` forwards the unchanged line.
+- Two lanes meeting on a tracker entry: the free entries are shared, each lane
+  allocates while its count of valid entries is below its ``QUOTA_MAX`` and
+  more than ``INT_RESERVE`` entries are free. A lane at its quota stalls only
+  itself.
+- Two errors logged in the same cycle enter the error log in a free order.
+
+Commit monitor
+~~~~~~~~~~~~~~
+
+The tracker carries a bound monitor ``u_core.u_tracker.u_commit_mon`` with one
+set of signals per lane, indexed ``[1:0]`` with lane 0 in bit 0. In each cycle
+where ``commit_valid[l]`` is high, one request was allocated on lane l, from
+``commit_source[l]`` (2 bits, the log source code) with host tag
+``commit_tag[l]`` (10 bits) and line ``commit_line[l]`` (DPA bits 39 to 6).
+Within a cycle lane 0 is before lane 1. Only requests that passed ingress
+appear.
+
+Memory interface
+----------------
+
+Each channel is an AXI4 master with 512-bit data that carries single-beat
+bursts of one line.
+
+- DPA bit 8 selects the channel, so lines interleave over the two channels at
+  256 bytes.
+- ``AxADDR`` is the DPA of the line with the low 6 bits 0. ``AxLEN`` = 0,
+  ``AxSIZE`` = 6, ``AxBURST`` = INCR, ``WSTRB`` all ones and ``WLAST`` = 1.
+- ``AxID`` is a hash of the line address ``L = DPA[39:6]``:
+  ``L[8:3] ^ L[14:9] ^ L[20:15]``. Every transaction to one line uses one ID, so
+  writes to a line complete in issue order.
+- The block accepts responses in any order the AXI rules allow. R and B are
+  not ordered against each other, even on one ID.
+- ``WUSER`` = 1 marks a poisoned line. The memory stores the flag with the line
+  and returns it on ``RUSER`` when the line is read.
+- ``RUSER`` = 1, or ``RRESP`` of ``SLVERR`` or ``DECERR``, makes the read
+  poisoned. ``BRESP`` of ``SLVERR`` or ``DECERR`` is logged.
+- W is never sent before its AW. Every channel accepts full backpressure, and
+  ``RREADY`` may be held low.
+- Up to ``TRACKERS`` transactions can be outstanding per channel.
+
+Snoops
+------
+
+The snoop filter, the back-invalidate engine and the bias unit are not built
+yet. Until they are, no host holds any line, no BISnp is ever sent, and every
+BIRsp is logged as an unknown snoop tag and dropped (its credit is returned).
+The rules below are the planned behaviour, and the tests that need them come
+with those units.
+
+Filter and grants
+~~~~~~~~~~~~~~~~~
+
+The filter is inclusive of every line a host may cache. ``RD_S`` grants
+``GrantS`` and ``RD_E`` grants ``GrantE``, and a host holding ``GrantE`` may
+modify the line silently. A host writes back a modified line with
+``WR_EVICT`` and drops a clean line with ``EVICT``, and both are answered
+``CMP``.
+
+.. csv-table::
+   :header: "Request", "Snooped before the request takes effect"
+
+   "``RD_S`` from h", "an exclusive holder other than h"
+   "``RD_E`` from h", "every holder other than h"
+   "``RD`` from h", "an exclusive holder other than h"
+   "``WR``, ``ATOMIC``, accelerator write", "every holder, h included"
+   "accelerator read", "an exclusive holder"
+
+The device never modifies a line while a host may write it. The host model
+flags any memory write to a line that precedes the response to a snoop of
+that line.
+
+Snoop protocol
+~~~~~~~~~~~~~~
+
+- ``INV`` carries the host address of the line in the host's own window. It
+  always invalidates. The host answers ``RspI`` or, if it held the line
+  modified, ``RspIDirty`` with the line.
+- Snoop tags are 8 bits, and up to 64 snoops are outstanding. In the 2H build
+  each target host can hold at most 32 of them.
+- Snoop after response: a BISnp to host h leaves only after every NDR and DRS
+  to h that egress accepted before it has been sent. The host therefore
+  answers a snoop from its cache state at once and never waits on its own
+  requests.
+- ``WR_EVICT`` and ``EVICT`` use a writeback queue of their own in ingress and a
+  tracker reserve outside the quota, so they never wait behind requests. A
+  BIRsp is processed only after every ``WR_EVICT`` and ``EVICT`` the host sent
+  before it has been merged or allocated.
+- Dirty data from a snoop response or from a merged writeback marks the
+  owning entry's data slot dirty, and wins over memory data in whichever order
+  they arrive. A dirty slot is written to memory before its owner retires,
+  even if the owner's own operation writes nothing (a failing ``CAS``, a
+  poisoned operand, an ``RD``), unless a same-line successor takes over the
+  line and the mark.
+- A ``WR_EVICT`` from host h that finds its line's chain head waiting for, or
+  about to send, a snoop to h, or waiting for its filter pass (also when that
+  pass was refused by a locked set), and not yet holding final data, is merged
+  into that head as dirty data and answered ``CMP`` at once. Otherwise it is
+  allocated and chains like a write.
+- An ``EVICT`` that finds its line's chain head without final data is answered
+  ``CMP`` at once and takes no tracker entry.
+- Every ``WR_EVICT`` is checked against the filter. Unless the host is the
+  exclusive holder, or a live ``INV`` or ``INV_SET`` to that host covers the
+  line, its data is discarded, it is answered ``CMP`` and it is logged
+  (``ElogStaleWriteback``). This covers a host that went silent and timed out.
+
+Timeouts and quarantine
+~~~~~~~~~~~~~~~~~~~~~~~
+
+- Each snoop times out ``SNOOP_TIMEOUT`` cycles after egress accepted it. On
+  timeout the owning entry gets poison, the line is written to memory with
+  the poison flag, the host is dropped from the filter, the tag is
+  quarantined and the timeout is logged. ``IRQ_STATUS.SNOOP_TIMEOUT`` is set.
+- A late response to a quarantined tag is discarded, logged and frees the
+  tag. A quarantined tag that is never answered is freed after ``QUARANTINE``
+  further timeouts.
+- A response with an unknown tag, a reserved state, dirty data from a host
+  that the filter records as a sharer only, or data for ``INV_SET`` is logged
+  and dropped. The snoop stays outstanding until a well-formed response or its
+  timeout.
+
+Set invalidation
+~~~~~~~~~~~~~~~~
+
+A double-bit error in a filter set locks the set, waits until no tracker entry
+holds a way of the set, and then sends ``INV_SET`` to every host. Its address
+carries the set index in bits 6 and up (the filter's set bits) and zeros
+elsewhere. The host writes back and drops every line it holds whose address
+has that set index, then answers ``RspI``. When every host answered or timed
+out, the set is rewritten empty and unlocked. A ``WR_EVICT`` to a set under
+invalidation skips its filter pass and only writes memory.
+
+Bias
+----
+
+This part is not built yet. Device memory is split into 4 KB pages, each
+host-biased (0) or device-biased (1).
+
+- The bias table holds one byte per page in device memory, starting at DPA
+  ``BIAS_BASE`` and ``BIAS_SIZE`` MB long. Page p (``DPA[39:12]``) uses the byte
+  at ``BIAS_BASE * 2^20 + p``, whose bit 0 is the bias and whose other bits are
+  0. Pages past the table are host-biased.
+- ``BIAS_CLEAR`` writes zeros over the table. Software must start it, and wait
+  for it to read 0, before setting ``CTRL.ENABLE``.
+- The bias cache holds 1,024 table lines (256 sets of 4 ways), 64 pages each.
+  A read of the table that returns poison leaves the page host-biased and is
+  logged.
+- Device-biased pages make no filter pass. A host ``RD_S`` or ``RD_E`` to a
+  device-biased page flips the page to host bias first. A page that collects
+  ``FLIP_THRESHOLD`` atomics within ``FLIP_WINDOW`` cycles flips to device bias,
+  after back-invalidating every line of the page that the filter shows held.
+- An ``RD_S`` or ``RD_E`` that misses the bias cache, and every later request to
+  the same page other than ``WR_EVICT`` and ``EVICT``, waits unlinked on the
+  fill buffer in allocation order. When the bias is known, they are linked in
+  that order or moved to the page lock.
+- A page is locked from the start of a flip, or from the moment an ``RD_S`` or
+  ``RD_E`` finds it device-biased. Requests that meet a locked page (except
+  ``WR_EVICT`` and ``EVICT``) wait unlinked in allocation order and are linked
+  in that order at unlock. The page stays locked to new requests until its
+  last waiter has been linked.
+- Atomics already linked on other lines of a flipping page finish under the
+  old bias.
+
+Accelerator port
+----------------
+
+This port is not built yet. Its ready outputs are low and it sends no
+response. The planned behaviour follows.
+
+- Reads and writes are INCR bursts of 64-byte beats (``AxSIZE`` = 6) that do
+  not cross 4 KB. Each beat is one line request on lane 1. A write beat with a
+  strobe that is not all ones is not written and the burst is answered
+  ``SLVERR``.
+- ``AWATOP`` maps onto the atomic unit for little-endian single-beat
+  transfers of 4 or 8 bytes (AtomicStore and AtomicLoad) or 8, 16 or 32 bytes
+  in total (AtomicCompare). ADD, EOR, SET, SMAX, SMIN, UMAX and UMIN map onto
+  ``ADD``, ``XOR``, ``OR``, ``SMAX``, ``SMIN``, ``UMAX`` and ``UMIN``, CLR is an
+  ``AND`` with the inverted operand, AtomicSwap is ``SWAP`` and AtomicCompare
+  is ``CAS``. AtomicStore returns only B. AtomicLoad, AtomicSwap and
+  AtomicCompare return the old value on R in the addressed byte lanes.
+- Responses return in AXI order per ID.
+- An unsupported size, burst type, alignment, endianness or atomic gives
+  ``SLVERR``. An address inside the bias table gives ``DECERR``. Either way
+  nothing is written.
+- Poisoned read data is returned with every ``RPOISON`` bit set. Any
+  ``WPOISON`` bit set writes the line with the poison flag and answers
+  ``SLVERR``, and an atomic with poisoned operands executes nothing.
+
+Registers
+---------
+
+All registers are 32 bits at byte addresses on APB. Unused bits read 0. A
+transfer completes with at most one wait state. An address that is not word
+aligned or not in the map gives ``PSLVERR``, reads 0 and writes nothing. A
+write to a read-only register is ignored without error, and a read of a
+write-only register returns 0.
+
+Identification and control
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. csv-table::
+   :header: "Address", "Name", "Bits", "Access", "Reset", "Meaning"
+   :widths: 8 14 8 6 10 40
+
+   "0x000", "``ID``", "31:0", "RO", "0x414B4443", "block identifier"
+   "0x004", "``VERSION``", "7:0", "RO", "1", "minor version"
+   "", "", "15:8", "RO", "0", "major version"
+   "", "", "16", "RO", "build", "1 in the 2H build"
+   "", "", "17", "RO", "build", "1 when the accelerator port is present"
+   "0x008", "``CTRL``", "0", "RW", "0", "``ENABLE``"
+   "0x00C", "``STATUS``", "0", "RO", "0", "``INIT_DONE``"
+   "", "", "1", "RO", "0", "``ENABLED`` (``ENABLE`` and ``INIT_DONE``)"
+   "", "", "2", "RO", "1", "``IDLE``, no tracker entry valid"
+   "0x010", "``IRQ_STATUS``", "0", "W1C", "0", "``ERROR_LOGGED``"
+   "", "", "1", "W1C", "0", "``ELOG_OVERFLOW``"
+   "", "", "2", "W1C", "0", "``SNOOP_TIMEOUT``"
+   "", "", "3", "W1C", "0", "``CONTAINED``"
+   "0x014", "``IRQ_ENABLE``", "3:0", "RW", "0", "enable per ``IRQ_STATUS`` bit"
+
+Windows
+~~~~~~~
+
+Window w is 0 (host 0 private), 1 (host 1 private) or 2 (shared).
+
+.. csv-table::
+   :header: "Address", "Name", "Bits", "Access", "Reset", "Meaning"
+   :widths: 12 14 8 6 6 40
+
+   "0x020 + 0x10 w", "``WIN_HBASE_w``", "31:0", "RW", "0", "host address bits 51:20"
+   "0x024 + 0x10 w", "``WIN_SIZE_w``", "19:0", "RW", "0", "size in MB, 0 is empty"
+   "0x028 + 0x10 w", "``WIN_DBASE_w``", "19:0", "RW", "0", "DPA bits 39:20"
+   "0x02C + 0x10 w", "``WIN_CTRL_w``", "0", "RW", "0", "``VALID``"
+
+Resources
+~~~~~~~~~
+
+.. csv-table::
+   :header: "Address", "Name", "Bits", "Access", "Reset", "Meaning"
+   :widths: 8 18 8 6 10 40
+
+   "0x060", "``QUOTA_MAX_0``", "8:0", "RW", "``TRACKERS``", "most entries lane 0 may hold"
+   "0x064", "``QUOTA_MAX_1``", "8:0", "RW", "``TRACKERS``", "most entries lane 1 may hold"
+   "0x068", "``QUOTA_MIN_0``", "8:0", "RW", "0", "entries kept for lane 0 (held, not yet used)"
+   "0x06C", "``QUOTA_MIN_1``", "8:0", "RW", "0", "entries kept for lane 1 (held, not yet used)"
+   "0x070", "``INT_RESERVE``", "8:0", "RW", "8", "entries kept for internal work"
+   "0x080", "``SNOOP_TIMEOUT``", "23:0", "RW", "8192", "snoop timeout in cycles"
+   "0x084", "``QUARANTINE``", "7:0", "RW", "16", "timeouts before a silent tag is freed"
+   "0x088", "``FLIP_THRESHOLD``", "7:0", "RW", "16", "atomics to a page that flip it"
+   "0x08C", "``FLIP_WINDOW``", "15:0", "RW", "4096", "cycles over which they are counted"
+   "0x090", "``BIAS_BASE``", "19:0", "RW", "0", "DPA bits 39:20 of the bias table"
+   "0x094", "``BIAS_SIZE``", "19:0", "RW", "0", "bias table size in MB"
+   "0x098", "``BIAS_CLEAR``", "0", "W1S", "0", "start the table clear, reads 1 while running"
+   "0x0A0", "``PART_WAYS_0``", "15:0", "RW", "0xFFFF", "filter ways for host 0 private lines"
+   "0x0A4", "``PART_WAYS_1``", "15:0", "RW", "0xFFFF", "filter ways for host 1 private lines"
+   "0x0A8", "``PART_WAYS_SHARED``", "15:0", "RW", "0xFFFF", "filter ways for shared window lines"
+   "0x0C0", "``CONTAIN``", "2:0", "RW", "0", "contained sources (host 0, host 1, accelerator)"
+   "0x0C4", "``CONTAIN_MASK``", "18:0", "RW", "0", "classes that contain their source"
+
+Error log and counters
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. csv-table::
+   :header: "Address", "Name", "Bits", "Access", "Reset", "Meaning"
+   :widths: 10 16 8 6 6 40
+
+   "0x100", "``ELOG_STATUS``", "5:0", "RO", "0", "entries held, 0 to 32"
+   "", "", "15:8", "RO", "0", "entries lost, saturates at 255"
+   "0x104", "``ELOG_HEAD0``", "4:0", "RO", "0", "class of the oldest entry"
+   "", "", "9:8", "RO", "0", "source"
+   "", "", "25:16", "RO", "0", "tag"
+   "0x108", "``ELOG_ADDR_LO``", "31:0", "RO", "0", "address bits 31:0"
+   "0x10C", "``ELOG_ADDR_HI``", "19:0", "RO", "0", "address bits 51:32"
+   "0x110", "``ELOG_CYCLE``", "31:0", "RO", "0", "cycle count when logged"
+   "0x114", "``ELOG_POP``", "31:0", "WO", "", "any write drops the oldest entry"
+   "0x118", "``ELOG_STICKY``", "18:0", "W1C", "0", "one bit per class, set when logged"
+   "0x200 + 4 e", "``EVENT_COUNT_e``", "31:0", "RO", "0", "count of event e, wraps"
+   "0x280", "``EVENT_CLEAR``", "0", "W1S", "0", "clears every event counter"
+
+The head registers read 0 while the log is empty. ``ELOG_POP`` on an empty log
+does nothing. The cycle count is a free-running 32-bit counter started at
+reset.
+
+.. csv-table:: Events
+   :header: "e", "Event"
+
+   "0", "request accepted from host 0"
+   "1", "request accepted from host 1 or the accelerator"
+   "2", "atomic executed"
+   "3", "memory read issued"
+   "4", "memory write issued"
+   "5", "snoop sent"
+   "6", "snoop timeout"
+   "7", "bias flip"
+   "8", "correctable filter error"
+
+Counters 9 to 31 read 0. So do the counters of units not yet built.
+
+Error log, containment and interrupt
+------------------------------------
+
+The error log is a 32-entry FIFO of (class, source, tag, address, cycle). An
+error that finds the log full is lost, increments the lost count and sets
+``IRQ_STATUS.ELOG_OVERFLOW``. Its sticky bit is set all the same. A logged
+error sets ``IRQ_STATUS.ERROR_LOGGED``.
+
+The address is the host address for errors found at a host port, 0 for
+snoop responses (which carry no address) and the DPA for memory and internal
+errors. The tag is the host tag, or the snoop tag for snoop errors. The source is 0 for host 0, 1 for host 1, 2 for the
+accelerator and 3 for internal work.
+
+.. csv-table:: Error classes
+   :header: "Class", "Id", "Logged when"
+
+   "``ElogOpcode``", "0", "reserved or unsupported opcode"
+   "``ElogBeatCount``", "1", "RwD message with a wrong beat count"
+   "``ElogAtomicForm``", "2", "malformed atomic"
+   "``ElogWindow``", "3", "address outside the host's windows"
+   "``ElogTagReuse``", "4", "tag reused while in flight"
+   "``ElogWritePoison``", "5", "poisoned write data or operand accepted"
+   "``ElogContained``", "6", "request from a contained source"
+   "``ElogMemPoison``", "7", "memory read returned ``RUSER`` = 1"
+   "``ElogMemReadErr``", "8", "memory read returned ``SLVERR`` or ``DECERR``"
+   "``ElogMemWriteErr``", "9", "memory write returned ``SLVERR`` or ``DECERR``"
+   "``ElogSnoopTag``", "10", "snoop response with an unknown tag"
+   "``ElogSnoopState``", "11", "snoop response with a reserved state or unexpected data"
+   "``ElogSnoopTimeout``", "12", "snoop timed out"
+   "``ElogSnoopLate``", "13", "response to a quarantined snoop tag"
+   "``ElogFilterEcc``", "14", "uncorrectable filter tag error"
+   "``ElogStaleWriteback``", "15", "``WR_EVICT`` from a host that does not own the line"
+   "``ElogAccSlverr``", "16", "accelerator transfer refused with ``SLVERR``"
+   "``ElogAccDecerr``", "17", "accelerator transfer refused with ``DECERR``"
+   "``ElogBiasRead``", "18", "bias table read returned poison or an error"
+
+A memory error is logged once per memory transaction, so a forwarded chain of
+atomics behind a poisoned read logs one entry.
+
+Each source has a ``CONTAIN`` bit. Software can set and clear it, and the
+hardware sets it when it logs an error of a class whose ``CONTAIN_MASK`` bit is
+set for that source, which also sets ``IRQ_STATUS.CONTAINED``. Every new message
+from a contained source is answered ``ERR(Contained)`` and logged. Requests
+already in the tracker drain normally.
+
+``irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both set.
+
+Bad input
+---------
+
+No fault may touch another line, hang a tracker entry or lose the response of
+another tag.
+
+.. csv-table::
+   :header: "Fault", "Outcome", "Class"
+   :widths: 30 50 16
+
+   "reserved opcode", "``ERR(Unsupported)``", "``ElogOpcode``"
+   "``RD_S``, ``RD_E``, ``EVICT``, ``WR_EVICT`` while the filter is not built", "``ERR(Unsupported)``", "``ElogOpcode``"
+   "reserved atomic op or size, 128-bit non-``CAS``, misaligned offset", "``ERR(AtomicForm)``", "``ElogAtomicForm``"
+   "address outside every window of the host", "``ERR(Window)``", "``ElogWindow``"
+   "tag in flight", "dropped, no response", "``ElogTagReuse``"
+   "RwD beat with ``last`` = 0", "this beat and every beat up to and including the next with ``last`` = 1 are dropped, ``ERR(BeatCount)`` for the first beat's tag, one credit per beat", "``ElogBeatCount``"
+   "poisoned ``WR`` data", "line written poisoned, ``ERR(Poison)``", "``ElogWritePoison``"
+   "poisoned atomic operand", "nothing executed or written, ``ERR(Poison)``", "``ElogWritePoison``"
+   "request from a contained source", "``ERR(Contained)``", "``ElogContained``"
+   "memory read poison", "poisoned DRS, an atomic writes nothing", "``ElogMemPoison``"
+   "memory read ``SLVERR`` or ``DECERR``", "poisoned DRS, an atomic writes nothing", "``ElogMemReadErr``"
+   "memory write ``SLVERR`` or ``DECERR``", "response unchanged, line content not defined", "``ElogMemWriteErr``"
+   "BIRsp while no snoop is outstanding, or with an unknown tag", "dropped", "``ElogSnoopTag``"
+   "BIRsp with a reserved state or unexpected data (planned)", "dropped", "``ElogSnoopState``"
+   "snoop never answered (planned)", "line poisoned, owner gets poison, tag quarantined", "``ElogSnoopTimeout``"
+   "late snoop response (planned)", "discarded, tag freed", "``ElogSnoopLate``"
+   "uncorrectable filter tag error (planned)", "set invalidation", "``ElogFilterEcc``"
+   "stale ``WR_EVICT`` (planned)", "data discarded, ``CMP``", "``ElogStaleWriteback``"
+
+The address logged with a beat-count fault is the address of the first beat.
+
+Reset and initialization
+------------------------
+
+``rst_n`` resets the whole block, and the host link, the memory controllers
+and the accelerator are reset with it. There is one clock domain, so there is
+no partial reset. While ``rst_n`` is low:
+
+- every inbound ready (host channels, ``acc_`` address and data channels) and
+  every credit output is low;
+- every outbound valid (NDR, DRS, BISnp, AXI AW, W and AR, accelerator B and R)
+  is low;
+- ``apb_pready`` and ``apb_pslverr`` are low and ``irq`` is low.
+
+Every control flop is reset, and data RAMs are not initialized. Memory keeps
+its contents across a reset. Responses to tags in flight at the reset are
+never sent, and lines with a write in flight at the reset hold undefined data.
+
+After reset the tracker loads its free list and the filter and bias cache
+clear themselves. ``STATUS.INIT_DONE`` rises within 1,024 cycles of the end of
+reset. Until ``INIT_DONE`` and ``CTRL.ENABLE`` are both set, no host channel
+or accelerator channel accepts a transfer and no credit is returned.
+
+In the first cycle after ``rst_n`` rises:
+
+- APB may start a transfer, which completes normally;
+- host inbound valid is ignored, because ready is low and the host holds no
+  credit;
+- the block drives no outbound valid on any port;
+- the memory slaves may raise any ready.
+
+Targets
+-------
+
+Each target is measured in the simulator against the memory model with 48
+cycles of latency (120 ns) and no backpressure, the host returning credits
+without delay and holding ready high, and over 8,192 cycles of steady state.
+
+.. csv-table::
+   :header: "Target", "Traffic", "Test limit"
+
+   "read and write mix, 1H", "50% ``RD``, 50% ``WR`` to random lines with no conflict", "0.9 messages per cycle on the port"
+   "read and write mix, 2H", "the same on both ports at once", "0.9 messages per cycle on each port"
+   "random-line atomics", "``ATOMIC`` to random lines", "0.98 atomics per cycle"
+   "same-line atomics", "``ATOMIC`` to one line", "0.49 atomics per cycle"
+   "atomic on a held line (planned)", "host answers snoops after 200 cycles", "240 cycles from acceptance to response"
+   "bad input (1% of messages, ten silent snoops)", "random traffic", "no mismatch, every bad message logged, all entries drain"
+
+The atomic limits are the targets of one and one half per cycle, less 2% for
+the edges of the window.
+
+Response bound
+~~~~~~~~~~~~~~
+
+Under the conditions above, every accepted tag is answered within
+2,000 + 128 n cycles of its handshake, where n is the number of requests to
+the same line allocated before it and still in flight at its allocation. When
+snoops apply, twice ``SNOOP_TIMEOUT`` is added. When the testbench stalls a
+channel, the bound stretches by the cycles in which the stalled channel held
+a response or a memory transaction back.
