@@ -1,0 +1,135 @@
+Test plan
+=========
+
+The top-level testbench drives the flat ports of ``ak_dcoh_1h`` and
+``ak_dcoh_2h`` and checks every response against one transaction-level
+reference model. It is written from the interface specification alone. Where
+the two disagree, the specification decides which one is fixed.
+
+Environment
+-----------
+
+- The reference model (``dv/model``) keeps memory as a sparse map of lines
+  with a poison flag, the windows, the tags in flight per host, containment,
+  the page bias and a host cache model. Ingress checks are applied at the
+  handshake of each message, in the order of the specification. Allocated
+  requests take effect in commit order, which the testbench reads from the
+  tracker's commit monitor, so final memory is the serial application of the
+  committed requests.
+- One host agent per port drives Req, RwD and BIRsp with credits and takes
+  NDR, DRS and BISnp with random ready and random credit return. It flags a
+  block that returns more credits than it owes, sends without a credit or
+  holds inbound ready low while enabled. Its cache model answers snoops after
+  a configurable delay (200 cycles by default) or never, and it flags any
+  memory write to a line whose snoop it has not answered.
+- One memory agent per AXI channel has 48 cycles of latency, optional
+  jitter that reorders responses across IDs, separate read and write latency
+  (so that B can overtake R on one ID), per-line poison from ``WUSER`` returned
+  on ``RUSER``, injected poison, ``SLVERR`` and ``DECERR``, random ready on AW,
+  W and AR, and long R and B stalls. A write becomes visible when its B
+  starts, and a read samples memory when its AR is accepted, so a read issued
+  before an earlier write's response returns stale data. It checks the burst
+  fields, the channel bit, the ID hash and that W never leads AW.
+- The APB driver checks ``PSLVERR`` on every transfer and the wait-state limit.
+  It is our own because cocotbext-apb raises a ``PSLVERR`` mismatch inside its
+  driver task, which ends that task.
+- The scoreboard checks every response, every accepted tag against its
+  response bound and every error log entry against the entries the model
+  expects. A drain task pops the log in long runs. A watchdog ends every test
+  after a fixed number of cycles.
+
+Tests
+-----
+
+.. csv-table::
+   :header: "Module", "Test", "Build", "What it shows"
+   :widths: 16 28 6 50
+
+   "``test_smoke``", "``test_registers_after_reset``", "1H, 2H", "reset values of every register, ``PSLVERR`` on unaligned and unmapped addresses, field widths, read-only registers"
+   "", "``test_smoke``", "1H, 2H", "enable, one ``RD``, one ``WR``, one ``ATOMIC`` and a read back"
+   "``test_atomics``", "``test_atomic_random_mix``", "1H", "20,000 atomics of every op and size over 64 lines, checked in commit order"
+   "", "``test_atomic_edge_values``", "1H", "each op and size at the sign and carry edges"
+   "", "``test_cas128_fail_with_queued_adds``", "1H", "a failing 128-bit ``CAS`` with same-line adds queued behind it"
+   "", "``test_same_line_atomic_chain``", "1H", "chains of 32 same-line atomics of mixed ops and sizes"
+   "``test_throughput``", "``test_read_write_mix_rate``", "1H", "0.9 messages per cycle with a conflict-free read and write mix"
+   "", "``test_random_line_atomic_rate``", "1H", "random-line atomics at one per cycle (limit 0.98)"
+   "", "``test_same_line_atomic_rate``", "1H", "same-line atomics at one per two cycles (limit 0.49)"
+   "``test_two_host``", "``test_read_write_mix_rate_two_hosts``", "2H", "0.9 messages per cycle on both ports at once"
+   "", "``test_shared_window_contention``", "2H", "both hosts on a few shared lines, same-cycle pairs ordered lane 0 first"
+   "", "``test_two_host_faults_isolated``", "2H", "1% faults from host 1 with host 0 traffic checked"
+   "``test_bad_input``", "``test_each_fault_alone``", "1H", "every ingress fault of the bad-input table alone, with a good read behind it"
+   "", "``test_unbuilt_opcodes``", "1H", "``RD_S``, ``RD_E``, ``EVICT``, ``WR_EVICT`` answered ``ERR(Unsupported)``"
+   "", "``test_unexpected_snoop_response``", "1H", "BIRsp with no snoop outstanding is logged and its credit returned"
+   "", "``test_containment``", "1H", "``CONTAIN_MASK`` contains a source, ``ERR(Contained)``, interrupt, release"
+   "", "``test_faults_mixed_in_random_traffic``", "1H", "1% faults in random traffic, every fault in the log"
+   "", "``test_error_log_overflow``", "1H", "32 entries held in order, lost count, overflow bit, sticky bits"
+   "``test_memory_errors``", "``test_read_poison``", "1H", "stored poison returned on DRS and logged"
+   "", "``test_atomic_on_poisoned_line``", "1H", "an atomic on a poisoned line or read returns poison and writes nothing"
+   "", "``test_write_poison_round_trip``", "1H", "poisoned ``WR`` stored poisoned, read back, cleared by a good write"
+   "", "``test_slverr_decerr``", "1H", "``SLVERR`` and ``DECERR`` on reads, atomics and writes"
+   "", "``test_memory_stalls``", "1H", "R and B held for 500 to 3,000 cycles under random traffic"
+   "``test_backpressure``", "``test_outbound_backpressure``", "1H", "random ready on NDR, DRS and BISnp"
+   "", "``test_outbound_credit_starvation``", "1H", "no credit return on each outbound channel in turn"
+   "", "``test_inbound_gaps``", "1H", "bursts and gaps on Req and RwD"
+   "", "``test_memory_backpressure``", "1H", "random ready on AW, W and AR with reordering across IDs"
+   "``test_reset``", "``test_reset_in_mid_traffic``", "1H", "reset with traffic in flight, three times, then clean traffic"
+   "", "``test_first_cycle_after_reset``", "1H", "valid, ready and APB driven in the first cycle after reset"
+   "``test_ordering``", "``test_b_ahead_of_r_on_shared_ids``", "1H", "reads and writes on one AXI ID with B well ahead of R"
+   "", "``test_same_line_against_retirement``", "1H", "same-line requests at every gap from 0 to 119 cycles after a read"
+   "", "``test_read_after_write_with_b_outstanding``", "1H", "a read allocated after an atomic answered while its B is held"
+
+The tests that need bigger runs than CI allows take their sizes from module
+constants. The capacity test at ``FILTER_SETS = 64`` and the tests of the
+snoop, flip and accelerator protocol come with those units.
+
+Requirements and review cases
+-----------------------------
+
+.. csv-table::
+   :header: "Requirement or case", "Covered by"
+   :widths: 45 45
+
+   "final memory is the serial application of committed operations", "every test (memory compare at the end), ``test_atomic_random_mix``"
+   "every accepted tag gets exactly one response within the bound", "every test (scoreboard and bound check)"
+   "the device never modifies a line a host may write", "host agent write check, active once snoops are built"
+   "read and write mix at 0.9 per port, 1H and 2H", "``test_read_write_mix_rate``, ``test_read_write_mix_rate_two_hosts``"
+   "random-line atomics one per cycle (R9)", "``test_random_line_atomic_rate``"
+   "same-line atomics one per two cycles (R8)", "``test_same_line_atomic_rate``, ``test_same_line_atomic_chain``"
+   "bad input, each fault and 1% mixed", "``test_bad_input``"
+   "poison on an atomic's read, the atomic must not write", "``test_atomic_on_poisoned_line``"
+   "failing 128-bit CAS with queued same-line adds", "``test_cas128_fail_with_queued_adds``"
+   "reset in mid-traffic and first cycle after reset", "``test_reset``"
+   "R6, B ahead of R on a shared ID", "``test_b_ahead_of_r_on_shared_ids``"
+   "R7, same-line request meets retirement", "``test_same_line_against_retirement``"
+   "S1, read after a write whose B is outstanding", "``test_read_after_write_with_b_outstanding``"
+   "S2, writeback merged into a head awaiting its pass", "not yet, needs the snoop filter and engine"
+   "S3, cacheable read missing the bias cache", "not yet, needs the bias unit"
+   "S4, stale writeback after a timeout", "not yet, needs the snoop engine"
+   "S5, page locked until its last waiter is linked", "not yet, needs the bias unit"
+   "S6, ``EVICT`` meeting a head without final data", "not yet, needs the snoop engine"
+   "R1 to R5, R10, R11", "not yet, need the filter, engine and bias unit"
+   "atomic on a held line in 240 cycles", "not yet, needs the snoop engine"
+   "capacity at four times the reduced filter", "not yet, needs the snoop filter"
+
+Cover points
+------------
+
+The cover points are defined with cocotb-coverage in ``dv/env/coverage.py``
+and written to one XML file per test. The coverage run merges them.
+
+.. csv-table::
+   :header: "Cover point", "Bins"
+
+   "``top.request.opcode``", "every opcode value 0 to 15"
+   "``top.request.outcome``", "dropped, answered by ingress, allocated"
+   "``top.request.error``", "every ingress error code"
+   "``top.atomic.op``, ``top.atomic.size``", "every op, every size"
+   "``top.atomic.op_x_size``", "every legal op and size pair"
+   "``top.atomic.cas_result``", "success and failure at each size"
+   "``top.atomic.offset_slot``", "each 16-byte quarter of the line"
+   "``top.commit.chain_depth``", "0, 1, 2 to 7 and 8 or more same-line predecessors"
+   "``top.commit.opcode``, ``top.commit.lane``", "each committed opcode, each lane"
+   "``top.response.poison``", "``RD`` and ``ATOMIC``, with and without poison"
+   "``top.log.class``", "every error class"
+   "``top.memory.fault``", "read poison, read and write ``SLVERR`` and ``DECERR``"
+   "``top.stress.kind``", "each backpressure, starvation, stall and reset kind"

@@ -1,0 +1,91 @@
+"""Cover points counted by the coverage run."""
+
+import os
+
+from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
+
+from model import spec
+
+
+def _depth_bucket(depth):
+    if depth >= 8:
+        return "8+"
+    if depth >= 2:
+        return "2-7"
+    return str(depth)
+
+
+@CoverPoint(
+    "top.request.opcode",
+    xf=lambda req: req.opcode,
+    bins=list(range(16)),
+)
+@CoverPoint(
+    "top.request.outcome",
+    xf=lambda req: req.outcome,
+    bins=["drop", "error", "alloc"],
+)
+@CoverPoint(
+    "top.request.error",
+    xf=lambda req: req.expect.err_code if req.expect is not None else -1,
+    bins=[
+        spec.ERR_UNSUPPORTED,
+        spec.ERR_BEAT_COUNT,
+        spec.ERR_ATOMIC_FORM,
+        spec.ERR_WINDOW,
+        spec.ERR_CONTAINED,
+    ],
+)
+def sample_accept(req):
+    pass
+
+
+@CoverPoint("top.atomic.op", xf=lambda req, wrote: req.amo_op, bins=list(spec.AMO_OPS))
+@CoverPoint("top.atomic.size", xf=lambda req, wrote: req.amo_size, bins=[0, 1, 2])
+@CoverPoint("top.atomic.cas_result", xf=lambda req, wrote: (req.amo_size, wrote) if req.amo_op == spec.AMO_CAS else None, bins=[(s, w) for s in (0, 1, 2) for w in (False, True)])
+@CoverPoint("top.atomic.offset_slot", xf=lambda req, wrote: (req.addr & 0x3F) // 16, bins=[0, 1, 2, 3])
+@CoverCross("top.atomic.op_x_size", items=["top.atomic.op", "top.atomic.size"], ign_bins=[(op, 2) for op in range(9)])
+def sample_atomic(req, wrote):
+    pass
+
+
+@CoverPoint("top.commit.chain_depth", xf=lambda req: _depth_bucket(req.predecessors), bins=["0", "1", "2-7", "8+"])
+@CoverPoint("top.commit.opcode", xf=lambda req: req.opcode, bins=[spec.OP_RD, spec.OP_WR, spec.OP_ATOMIC])
+@CoverPoint("top.commit.lane", xf=lambda req: req.host, bins=[0, 1])
+def sample_commit(req):
+    pass
+
+
+@CoverPoint(
+    "top.response.poison",
+    xf=lambda req, poison: (req.opcode, bool(poison)),
+    bins=[(op, p) for op in (spec.OP_RD, spec.OP_ATOMIC) for p in (False, True)],
+)
+def sample_response(req, poison):
+    pass
+
+
+@CoverPoint("top.log.class", xf=lambda entry: entry.klass, bins=list(range(spec.ELOG_CLASSES)))
+def sample_log(entry):
+    pass
+
+
+@CoverPoint("top.memory.fault", xf=lambda kind: kind, bins=["poison", "slverr", "decerr", "write_slverr", "write_decerr"])
+def sample_memory_fault(kind):
+    pass
+
+
+@CoverPoint("top.stress.kind", xf=lambda kind: kind, bins=[
+    "ndr_ready", "drs_ready", "bisnp_ready", "ndr_credit", "drs_credit", "bisnp_credit",
+    "req_send", "rwd_send", "aw_ready", "w_ready", "ar_ready", "r_stall", "b_stall",
+    "reset_traffic", "reset_first_cycle",
+])  # fmt: skip
+def sample_stress(kind):
+    pass
+
+
+def export(name):
+    """Write the coverage database beside the test results."""
+    folder = os.environ.get("AK_COVERAGE_DIR", ".")
+    os.makedirs(folder, exist_ok=True)
+    coverage_db.export_to_xml(filename=os.path.join(folder, f"coverage_{name}.xml"))

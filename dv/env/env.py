@@ -1,0 +1,315 @@
+"""Top-level environment: clock, reset, agents, model and checks."""
+
+import logging
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from model import spec
+from model.reference import DcohModel
+from model.windows import Window
+
+from . import coverage
+from .commit_monitor import CommitMonitor
+from .host_agent import HostAgent
+from .memory_agent import MemoryChannel, MemoryStore
+from .registers import Registers
+from .scoreboard import BOUND_CHECK_PERIOD, Scoreboard
+from .signals import bit, value_of
+
+MAX_ERRORS_SHOWN = 30
+
+# Windows the tests use: private windows of 64 MB and a shared one of 16 MB.
+HOST_WINDOW_BASE = [0x100, 0x200]
+HOST_WINDOW_DPA = [0x000, 0x040]
+SHARED_WINDOW_BASE = 0x300
+SHARED_WINDOW_DPA = 0x080
+PRIVATE_WINDOW_MB = 64
+SHARED_WINDOW_MB = 16
+
+
+def _parameter(name, default):
+    """Top parameter as the runner passes it, or its default."""
+    for word in os.environ.get("SIM_PARAMETERS", "").split():
+        key, _, value = word.partition("=")
+        if key == name:
+            return int(value, 0)
+    return default
+
+
+class DcohEnv:
+    def __init__(self, dut, seed=None, watchdog_cycles=200_000):
+        self.dut = dut
+        self.log = logging.getLogger("cocotb.env")
+        if seed is None:
+            seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.two_hosts = hasattr(dut, "h1_req_valid")
+        self.has_accel = hasattr(dut, "acc_awvalid")
+        self.hosts = 2 if self.two_hosts else 1
+        self.trackers = _parameter("TRACKERS", 256)
+        self.model = DcohModel(self.two_hosts, self.has_accel)
+        self.scoreboard = Scoreboard(self)
+        self.errors = []
+        self.cycle = 0
+        self.in_reset = True
+        self.watchdog_cycles = watchdog_cycles
+        self.store = MemoryStore()
+        self.memory = [MemoryChannel(self, channel, self.store) for channel in (0, 1)]
+        self.host = [HostAgent(self, host) for host in range(self.hosts)]
+        self.registers = Registers(self)
+        self.commit_monitor = CommitMonitor(self)
+        self.accepted_per_cycle = []
+        self.snoops_seen = []
+        self.birsp_expected_errors = True
+
+    # ERRORS
+    def error(self, text):
+        self.errors.append(text)
+        if len(self.errors) <= MAX_ERRORS_SHOWN:
+            self.log.error("cycle %d: %s", self.cycle, text)
+
+    def check(self):
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+    # START
+    async def start(self, enable=True, windows=True, check_reset=False):
+        cocotb.start_soon(Clock(self.dut.clk, spec.CLOCK_PERIOD_PS, unit="ps").start())
+        cocotb.start_soon(self._cycle_loop())
+        cocotb.start_soon(self._watchdog())
+        await self.reset(check=check_reset)
+        await self.wait_init_done()
+        if windows:
+            await self.set_default_windows()
+        if enable:
+            await self.enable()
+
+    async def reset(self, cycles=8, check=True):
+        self.in_reset = True
+        self.dut.rst_n.value = 0
+        for agent in self.host:
+            agent.drive_reset()
+        for channel in self.memory:
+            channel.drive_reset()
+        await ClockCycles(self.dut.clk, cycles)
+        if check:
+            self._check_reset_outputs()
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+        self.in_reset = False
+
+    def _check_reset_outputs(self):
+        names = []
+        for host in range(self.hosts):
+            for ch in ("req", "rwd", "birsp"):
+                names += [f"h{host}_{ch}_ready", f"h{host}_{ch}_credit"]
+            for ch in ("ndr", "drs", "bisnp"):
+                names.append(f"h{host}_{ch}_valid")
+        for channel in (0, 1):
+            names += [f"m{channel}_{name}" for name in ("awvalid", "wvalid", "arvalid")]
+        if self.has_accel:
+            names += ["acc_awready", "acc_wready", "acc_arready", "acc_bvalid", "acc_rvalid"]
+        names += ["apb_pready", "irq"]
+        for name in names:
+            if value_of(getattr(self.dut, name)) != 0:
+                self.error(f"{name} is not low in reset")
+
+    def forget_in_flight(self):
+        """Reset in mid-traffic: the model drops what was in flight, and every
+        line with a memory write still pending becomes undefined."""
+        self.model.reset()
+        for channel in self.memory:
+            for line in channel.pending_write_lines():
+                self.model.undefined.add(line)
+        self.scoreboard.pending.clear()
+        self.scoreboard.reuse_window.clear()
+        self.scoreboard.maybe_new.clear()
+
+    async def wait_init_done(self):
+        for _ in range(spec.INIT_DONE_LIMIT // 4):
+            status = await self.registers.read(spec.REG_STATUS)
+            if status & spec.STATUS_INIT_DONE:
+                return
+        self.error("STATUS.INIT_DONE did not rise")
+        self.check()
+
+    async def set_window(self, window, host_base, size, dpa_base, valid=True):
+        await self.registers.write(spec.win_reg(window, 0), host_base)
+        await self.registers.write(spec.win_reg(window, 4), size)
+        await self.registers.write(spec.win_reg(window, 8), dpa_base)
+        await self.registers.write(spec.win_reg(window, 12), int(valid))
+        self.model.windows.windows[window] = Window(valid, host_base, size, dpa_base)
+
+    async def set_default_windows(self):
+        for host in range(self.hosts):
+            await self.set_window(
+                host, HOST_WINDOW_BASE[host], PRIVATE_WINDOW_MB, HOST_WINDOW_DPA[host]
+            )
+        if self.two_hosts:
+            await self.set_window(2, SHARED_WINDOW_BASE, SHARED_WINDOW_MB, SHARED_WINDOW_DPA)
+
+    async def enable(self):
+        await self.registers.write(spec.REG_CTRL, 1)
+        await ClockCycles(self.dut.clk, spec.INBOUND_CREDITS + 4)
+        for agent in self.host:
+            agent.expect_ready = True
+
+    # ADDRESSES
+    def host_address(self, host, line, offset=0, shared=False):
+        """Host address of window line index `line` in the host's private or shared window."""
+        if shared:
+            base = SHARED_WINDOW_BASE
+        else:
+            base = HOST_WINDOW_BASE[host]
+        return (base << 20) + (line << 6) + offset
+
+    # CYCLE LOOP
+    async def _cycle_loop(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+            if self.in_reset:
+                continue
+            for channel in self.memory:
+                channel.clock(self.cycle)
+            self.commit_monitor.clock(self.cycle)
+            for agent in self.host:
+                agent.clock(self.cycle)
+            if self.cycle % BOUND_CHECK_PERIOD == 0:
+                self.scoreboard.check_bounds(self.cycle)
+
+    async def _watchdog(self):
+        await ClockCycles(self.dut.clk, self.watchdog_cycles)
+        self.error(f"watchdog: test still running after {self.watchdog_cycles} cycles")
+        raise AssertionError("watchdog expired")
+
+    # CALLBACKS
+    def on_request_accepted(self, host, req, cycle):
+        self.scoreboard.accept(host, req, cycle)
+
+    def on_commit(self, lane, source, tag, line, cycle):
+        self.scoreboard.commit(lane, source, tag, line, cycle)
+
+    def on_response(self, host, channel, fields, cycle):
+        self.scoreboard.response(host, channel, fields, cycle)
+        tag = fields["tag"]
+        if tag is not None:
+            self.host[host].outstanding.discard(tag)
+
+    def on_birsp_accepted(self, host, item, cycle):
+        tag = item[0]
+        if not self.snoops_seen:
+            self.model.log(spec.ELOG_SNOOP_TAG, host, tag, 0)
+
+    def on_snoop(self, host, opcode, tag, addr, cycle):
+        self.snoops_seen.append((host, opcode, tag, addr, cycle))
+        self.error(f"h{host}: snoop sent while no host can hold a line (tag {tag})")
+
+    def on_memory_write(self, line, data, poison):
+        for agent in self.host:
+            agent.check_device_write(line)
+
+    # STIMULUS
+    def send(self, req):
+        agent = self.host[req.host]
+        if req.note != "reuse":
+            agent.outstanding.add(req.tag)
+        agent.send(req)
+
+    def free_tag(self, host):
+        """A tag the host is not waiting on, chosen at random."""
+        agent = self.host[host]
+        while True:
+            tag = self.rng.randrange(spec.TAGS_PER_HOST)
+            if tag not in agent.outstanding:
+                return tag
+
+    def quiet(self):
+        return (
+            all(agent.idle() for agent in self.host)
+            and self.scoreboard.idle()
+            and all(channel.outstanding() == 0 for channel in self.memory)
+        )
+
+    async def wait_quiet(self, limit=50_000):
+        for _ in range(limit):
+            if self.quiet():
+                return True
+            await RisingEdge(self.dut.clk)
+        self.error(f"traffic did not drain within {limit} cycles")
+        for req in list(self.scoreboard.pending.values())[:10]:
+            self.error(f"still waiting: {req.describe()} accepted at {req.accept_cycle}")
+        return False
+
+    async def wait_outstanding_below(self, host, count):
+        while len(self.host[host].outstanding) >= count:
+            await RisingEdge(self.dut.clk)
+
+    # ERROR LOG
+    async def drain_log(self):
+        while True:
+            entry = await self.registers.pop_log()
+            if entry is None:
+                return
+            self.scoreboard.log_entry(entry)
+
+    async def log_drainer(self, period=64):
+        """Background drain so that a long run never overflows the log."""
+        while True:
+            await ClockCycles(self.dut.clk, period)
+            await self.drain_log()
+
+    # END OF TEST
+    async def finish(self, name, check_memory=True):
+        await self.wait_quiet()
+        await ClockCycles(self.dut.clk, 16)
+        await self.drain_log()
+        status = await self.registers.read(spec.REG_ELOG_STATUS)
+        if (status >> 8) & 0xFF:
+            self.error(f"error log lost {(status >> 8) & 0xFF} entries")
+        self.scoreboard.check_log()
+        for _ in range(64):
+            status = await self.registers.read(spec.REG_STATUS)
+            if status & spec.STATUS_IDLE:
+                break
+        else:
+            self.error("STATUS.IDLE is low after every response arrived")
+        if check_memory:
+            self.compare_memory()
+        coverage.export(name)
+        self.log.info(
+            "%s: %d responses, %d commits, longest latency %d cycles",
+            name,
+            self.scoreboard.responses,
+            self.model.commits,
+            self.scoreboard.max_latency,
+        )
+        self.check()
+
+    def compare_memory(self):
+        mismatches = 0
+        for line, (data, poison) in self.model.memory.items():
+            if line in self.model.undefined:
+                continue
+            got_data, got_poison = self.store.read(line)
+            if got_poison != poison or (not poison and got_data != data):
+                mismatches += 1
+                if mismatches <= 10:
+                    self.error(
+                        f"memory line {line:#x}: data {got_data:#x} poison {got_poison}, "
+                        f"model {data:#x} poison {poison}"
+                    )
+        if mismatches > 10:
+            self.error(f"{mismatches} memory lines differ from the model")
+
+    def require_commit_monitor(self):
+        if not self.commit_monitor.present:
+            self.error(
+                f"commit monitor {self.commit_monitor.path()} not found, "
+                "requests cannot be checked in commit order"
+            )
+            self.check()

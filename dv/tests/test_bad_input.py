@@ -1,0 +1,140 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from env import DcohEnv, traffic
+from model import spec
+
+FAULT_RUN_MESSAGES = 10_000
+FAULT_RATE = 0.01
+
+
+@cocotb.test()
+async def test_each_fault_alone(dut):
+    """One faulty message at a time, with a good read of the same line behind it."""
+    env = DcohEnv(dut, watchdog_cycles=200_000)
+    await env.start()
+    env.require_commit_monitor()
+    for round_index in range(4):
+        for kind in traffic.FAULTS:
+            line = env.rng.randrange(4096)
+            if kind == "tag_reuse":
+                slow = traffic.write(env, 0, line, env.rng.getrandbits(spec.LINE_BITS))
+                env.send(slow)
+                await ClockCycles(dut.clk, 12)
+            req = traffic.faulty(env, env.rng, 0, line, kind)
+            if req is None:
+                env.error(f"could not build a {kind} fault")
+                continue
+            env.send(req)
+            env.send(traffic.read(env, 0, line))
+            await env.wait_quiet()
+        await env.drain_log()
+    await env.finish("each_fault_alone")
+
+
+@cocotb.test()
+async def test_unbuilt_opcodes(dut):
+    """RD_S, RD_E, EVICT and WR_EVICT are answered ERR(Unsupported) until the filter exists."""
+    env = DcohEnv(dut, watchdog_cycles=40_000)
+    await env.start()
+    for opcode in spec.UNBUILT_OPCODES:
+        for _ in range(4):
+            req = traffic.faulty(env, env.rng, 0, env.rng.randrange(4096), "unbuilt")
+            req.opcode = opcode
+            req.channel = "rwd" if opcode == spec.OP_WR_EVICT else "req"
+            env.send(req)
+    await env.finish("unbuilt_opcodes")
+
+
+@cocotb.test()
+async def test_unexpected_snoop_response(dut):
+    """A BIRsp while no snoop is outstanding is dropped, logged and its credit returned."""
+    env = DcohEnv(dut, watchdog_cycles=40_000)
+    await env.start()
+    agent = env.host[0]
+    for index in range(2 * spec.INBOUND_CREDITS):
+        agent.send_birsp(index, env.rng.randrange(4), env.rng.getrandbits(spec.LINE_BITS))
+    for _ in range(4000):
+        if not agent.queues["birsp"] and agent.driving["birsp"] is None:
+            break
+        await ClockCycles(dut.clk, 1)
+    else:
+        env.error("BIRsp credits did not come back")
+    await ClockCycles(dut.clk, 64)
+    await env.finish("unexpected_snoop_response")
+
+
+@cocotb.test()
+async def test_containment(dut):
+    """A class in CONTAIN_MASK contains its source, whose later requests get ERR(Contained)."""
+    env = DcohEnv(dut, watchdog_cycles=60_000)
+    await env.start()
+    env.require_commit_monitor()
+    await env.registers.write(spec.REG_CONTAIN_MASK, 1 << spec.ELOG_WINDOW)
+    await env.registers.write(spec.REG_IRQ_ENABLE, spec.IRQ_CONTAINED)
+    env.model.contain_mask = 1 << spec.ELOG_WINDOW
+    env.send(traffic.faulty(env, env.rng, 0, 1, "window"))
+    await env.wait_quiet()
+    for line in range(8):
+        env.send(traffic.read(env, 0, line))
+    await env.wait_quiet()
+    if await env.registers.read(spec.REG_CONTAIN) & 1 != 1:
+        env.error("CONTAIN bit of host 0 not set by a masked class")
+    irq_status = await env.registers.read(spec.REG_IRQ_STATUS)
+    if not irq_status & spec.IRQ_CONTAINED or not int(dut.irq.value):
+        env.error(f"IRQ_STATUS {irq_status:#x}, irq {dut.irq.value} after containment")
+    await env.registers.write(spec.REG_CONTAIN, 0)
+    await env.registers.write(spec.REG_IRQ_STATUS, spec.IRQ_CONTAINED | spec.IRQ_ERROR_LOGGED)
+    env.model.contained[0] = False
+    env.model.contain_mask = 0
+    await env.registers.write(spec.REG_CONTAIN_MASK, 0)
+    for line in range(8):
+        env.send(traffic.read(env, 0, line))
+    await env.finish("containment")
+
+
+@cocotb.test()
+async def test_faults_mixed_in_random_traffic(dut):
+    """1% bad messages in a random mix, with every bad message found in the log."""
+    env = DcohEnv(dut, watchdog_cycles=400_000)
+    await env.start()
+    env.require_commit_monitor()
+    cocotb.start_soon(env.log_drainer(128))
+    generator = traffic.RandomTraffic(env, 0, range(256), mix=(2, 2, 1), fault_rate=FAULT_RATE)
+    await generator.run(FAULT_RUN_MESSAGES)
+    env.log.info("sent %d messages with %d faults", generator.sent, generator.faults)
+    await env.finish("faults_mixed_in_random_traffic")
+
+
+@cocotb.test()
+async def test_error_log_overflow(dut):
+    """More errors than the log holds: the lost count and ELOG_OVERFLOW move."""
+    env = DcohEnv(dut, watchdog_cycles=60_000)
+    await env.start()
+    extra = 5
+    for _ in range(spec.ELOG_DEPTH + extra):
+        env.send(traffic.faulty(env, env.rng, 0, 0, "window"))
+    await env.wait_quiet()
+    await ClockCycles(dut.clk, 32)
+    status = await env.registers.read(spec.REG_ELOG_STATUS)
+    if status & 0x3F != spec.ELOG_DEPTH or (status >> 8) & 0xFF != extra:
+        env.error(f"ELOG_STATUS {status:#x}, expected {spec.ELOG_DEPTH} held and {extra} lost")
+    if not await env.registers.read(spec.REG_IRQ_STATUS) & spec.IRQ_ELOG_OVERFLOW:
+        env.error("ELOG_OVERFLOW not set")
+    sticky = await env.registers.read(spec.REG_ELOG_STICKY)
+    if sticky != 1 << spec.ELOG_WINDOW:
+        env.error(f"ELOG_STICKY {sticky:#x}")
+    entries = []
+    while True:
+        entry = await env.registers.pop_log()
+        if entry is None:
+            break
+        entries.append(entry)
+    if len(entries) != spec.ELOG_DEPTH:
+        env.error(f"popped {len(entries)} entries")
+    # The oldest 32 errors are held, in order.
+    for entry, want in zip(entries, env.model.expected_log):
+        if (entry.klass, entry.tag, entry.addr) != (want.klass, want.tag, want.addr):
+            env.error(f"log entry {entry}, expected {want}")
+    env.model.expected_log.clear()
+    env.check()
