@@ -1,0 +1,171 @@
+Mutation tests
+==============
+
+We check that the tests can see a real fault by planting one. A mutant is a
+one-line change to the RTL, such as ``&&`` turned into ``||``. It is applied
+to a copy of ``rtl/`` and ``dv/`` in the build folder and run against the one
+test that should catch it. These are deliberate test bugs. The product never
+carries one, and no define or parameter switches one on.
+
+The full set is 30 mutants over the units, half of them in control logic.
+All of them are kept in ``dv/mutants/mutants.tsv``, which is committed before
+any of its rows is run.
+
+Drawing lines
+-------------
+
+``dv/mutants/draw.sh UNIT CONTROL DATA`` appends ``CONTROL`` control rows and
+``DATA`` data rows for one unit and never changes an existing row. It reads
+``rtl/<unit>/*.sv`` without the checkers, bind files, packages and testbench
+monitors (``*_chk.sv``, ``*_bind.sv``, ``*_pkg.sv``, ``*_mon.sv``).
+
+- Every code line that at least one operator fits is a candidate. Comments,
+  ``for`` headers, module headers and generate checks are left out, because a
+  changed loop bound or size check only stops elaboration.
+- ``shuf`` puts the candidates in a random order. Its random bytes come from
+  SHA-512 of the committed seed (``dv/mutants/seed``), the unit and the first
+  new row id, so a draw can be repeated with coreutils alone and a later draw
+  for the same unit gets an order of its own.
+- Lines already in the table are skipped, and the walk stops once both counts
+  are met.
+- For each line, ``shuf`` orders the operator list again with a stream keyed
+  by the file and line. The first operator in that order that fits the line
+  is applied at its first place in the line.
+
+==============  ======================================================
+Operator        Change
+==============  ======================================================
+``eq``          ``==`` and ``!=`` swapped
+``logical``     ``&&`` and ``||`` swapped
+``less``        ``<`` and ``<=`` swapped (never a non-blocking assignment)
+``greater``     ``>`` and ``>=`` swapped
+``increment``   ``+ 1``, ``+ 1'b1`` or ``+ N'(1)`` turned into ``- ...``
+``invert``      a ``~`` or ``!`` removed
+``constant``    ``1'b1`` and ``1'b0`` swapped
+``bitwise``     ``&`` and ``|`` swapped, reductions included
+``if``          an ``if`` condition replaced by its negation
+==============  ======================================================
+
+A line is control when it holds an ``if`` or ``case`` condition, or when the
+signal it drives (or the port it connects) is a valid, ready, state, enable,
+count, credit or pointer signal, or a register that counts itself up or down.
+``dv/mutants/mutate.py`` holds the name lists. Every other line is data.
+
+The test of a new row is the first entry of ``dv/mutants/targets.tsv`` whose
+unit, file and pattern fit the line. The pattern is a regular expression
+matched against the line in lower case, and ``*`` matches everything.
+
+The table
+---------
+
+==========  ==============================================================
+Column      Meaning
+==========  ==============================================================
+id          ``m01`` upwards, never reused
+unit        folder under ``rtl/``
+file        source file, relative to the repository
+line        line number
+class       ``control`` or ``data``
+operator    operator from the list above
+old         the exact line before the change
+new         the exact line after the change
+test        ``test_<module>.<test>`` (optionally ``[1h]`` or ``[2h]``) from
+            ``dv/tests/tests.toml``, or ``unit/<bench>:<module>.<test>`` for
+            a unit bench in ``dv/unit/<bench>``
+status      empty after a draw, then the last result written by ``--update``
+==========  ==============================================================
+
+A row leaves the table only when its mutant does not build or its line is
+gone. A replacement is drawn with ``draw.sh``, which adds a new row.
+
+Running
+-------
+
+``make mutants`` runs ``dv/mutants/run.py`` with the simulator settings of
+``make test``. ``MUTANT_UNITS`` selects units and ``--ids`` on the script
+selects rows. For each row the script does the following:
+
+1. It copies ``rtl/`` and ``dv/`` to ``<build>/mutants/<id>/tree`` and puts the
+   new text on the line. If the line no longer holds the old text, the row is
+   ``gone``.
+2. It elaborates the test's file lists with slang. An error there is
+   ``no-build``.
+3. It runs the test with the copied ``dv/run_tests.py``, with no known issues.
+   A unit bench that has no entry in ``tests.toml`` gets a one-job list of its
+   own (top ``tb_<bench>``, 900 s).
+
+Before that, every test named by a selected row runs once on an unchanged
+copy. A row whose test fails there is ``baseline-fail``.
+
+.. csv-table::
+   :header: "Result", "Meaning"
+   :widths: 16 60
+
+   "``killed``", "the test failed, a bound checker fired or the testbench cycle watchdog ended it"
+   "``survived``", "the test passed"
+   "``timeout``", "the run hit its wall-clock limit"
+   "``no-build``", "the mutant did not elaborate"
+   "``gone``", "the line no longer holds the old text"
+   "``error``", "the run left no results"
+   "``baseline-fail``", "the test fails without the mutant"
+   "``not-proved``", "a row marked equivalent survived and its proof failed"
+
+The script prints one line per row and closes with ``N passed, N failed``. A
+row passes when it is killed, or when it survives and its status marks it as
+waived or equivalent. Every other result fails and makes the exit status
+non-zero. ``--update`` writes the results into the status column.
+
+``--check`` only compares every line with its old text. With ``--relocate`` it
+also renumbers a row whose old text moved and occurs exactly once in its file.
+A run never follows a moved line by itself.
+
+Survivors
+---------
+
+A survivor gets a new or stronger test, or is proved equivalent. For a proof
+the status is set to ``equivalent:`` followed by the reason. Every run then
+proves the row again with eqy, comparing the module of the changed line with
+and without the change. The net that the line drives is left unmatched and
+every other net is matched by name. A failed proof is ``not-proved``.
+
+At most two rows may be ``waived:`` with a reason. The script refuses a table
+with more, or an excused row without a reason.
+
+Shares
+------
+
+A unit's rows join CI in the same change in which that unit's own tests first
+pass.
+
+==============================  ====  =======  ====  =========================
+Unit                            Rows  Control  Data  Drawn
+==============================  ====  =======  ====  =========================
+atomic unit (``amo``)           3     2        1     m01 to m03
+memory channels (``mem``)       3     1        2     m04 to m06
+buffers (``buffer``)            2     1        1     m07, m08
+registers (``regs``)            1     1        0     m09
+request tracker (``tracker``)   3     2        1     not yet
+host ingress (``ingress``)      3     1        2     not yet
+host egress (``egress``)        3     1        2     not yet
+snoop filter                    3     2        1     not yet
+back-invalidate engine          3     1        2     not yet
+bias unit                       2     1        1     not yet
+accelerator port                2     1        1     not yet
+host isolation                  2     1        1     not yet
+==============================  ====  =======  ====  =========================
+
+The tracker, ingress and egress rows are drawn, in this order, with:
+
+.. code-block:: sh
+
+   dv/mutants/draw.sh tracker 2 1
+   dv/mutants/draw.sh ingress 1 2
+   dv/mutants/draw.sh egress 1 2
+
+Results
+-------
+
+Rows m01 to m03 were run once before the table was committed, while the
+flow was being brought up, and all three were killed then. The results that
+count are recorded in the status column of the table by ``make mutants``
+runs made after the commit.
