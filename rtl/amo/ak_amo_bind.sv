@@ -17,6 +17,7 @@ bind ak_amo_unit ak_amo_unit_chk #(
     .line_wr_ready    (line_wr.ready),
     .line_wr_entry    (line_wr.entry),
     .line_wr_data     (line_wr.data),
+    .line_wr_poison   (slot_q[write_pick].poison),
     .old_value_valid  (old_value.valid),
     .old_value_ready  (old_value.ready),
     .old_value_rsp    (old_value.rsp),

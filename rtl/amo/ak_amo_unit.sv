@@ -14,13 +14,21 @@ module ak_amo_unit
   localparam int unsigned AluWidth = AmoDataWidth / 2;
   localparam int unsigned ForwardSlots = 2;
 
-  // Every accepted op owns a result queue slot until its outputs are taken.
-  // Four ops sit between the issue port and the queue head at full rate, so
-  // a fifth slot keeps issue going while the head is being popped.
-  localparam int unsigned QueueDepth = 5;
+  // Every accepted op owns a result slot until its outputs are taken. Four
+  // ops sit between the issue port and the oldest slot at full rate, and the
+  // other slots cover line writes that wait for a free bank.
+  localparam int unsigned QueueDepth = 8;
   localparam int unsigned SlotWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned SlotIndexWidth = $clog2(QueueDepth);
+
+  // The line buffer selects its bank with the low entry bits.
+  localparam int unsigned BankWidth = 3;
 
   localparam int unsigned WordIndexWidth = LineOffsetWidth - 2;
+
+  if ((QueueDepth & (QueueDepth - 1)) != 0) begin : g_bad_depth
+    $error("ak_amo_unit: QueueDepth must be a power of two for the slot pointers");
+  end
 
   typedef struct packed {
     logic [EntryWidth-1:0]    entry;
@@ -47,81 +55,83 @@ module ak_amo_unit
     logic [LineWidth-1:0]    line;
   } result_t;
 
-  localparam int unsigned ResultWidth = $bits(result_t);
-
   // LAUNCH
-  logic                                             issue_fire;
-  logic                                             hold_valid_q;
-  amo_issue_t                                       hold_issue_q;
-  logic                                             candidate_valid;
-  amo_issue_t                                       candidate;
-  logic                                             forward_hazard;
-  logic                                             launch;
-  logic       [   SlotWidth-1:0]                    slots_used_q;
+  logic                                               issue_fire;
+  logic                                               hold_valid_q;
+  amo_issue_t                                         hold_issue_q;
+  logic                                               candidate_valid;
+  amo_issue_t                                         candidate;
+  logic                                               forward_hazard;
+  logic                                               launch;
+  logic       [     SlotWidth-1:0]                    slots_used_q;
 
   // READ STAGE
-  logic                                             read_valid_q;
-  amo_issue_t                                       read_issue_q;
-  logic                                             merge_hit;
-  logic       [ForwardSlots-1:0]                    forward_hit;
-  logic       [   LineWidth-1:0]                    forward_line;
-  logic                                             forward_poison;
-  logic       [   LineWidth-1:0]                    read_line;
-  op_info_t                                         read_info;
-  logic       [AmoDataWidth-1:0]                    read_old;
-  logic       [    AluWidth-1:0]                    read_alu_a;
-  logic       [    AluWidth-1:0]                    read_alu_b;
-  logic       [AmoDataWidth-1:0]                    read_swap;
-  logic       [AmoDataWidth-1:0]                    read_compare;
+  logic                                               read_valid_q;
+  amo_issue_t                                         read_issue_q;
+  logic                                               merge_hit;
+  logic       [  ForwardSlots-1:0]                    forward_hit;
+  logic       [     LineWidth-1:0]                    forward_line;
+  logic                                               forward_poison;
+  logic       [     LineWidth-1:0]                    read_line;
+  op_info_t                                           read_info;
+  logic       [  AmoDataWidth-1:0]                    read_old;
+  logic       [      AluWidth-1:0]                    read_alu_a;
+  logic       [      AluWidth-1:0]                    read_alu_b;
+  logic       [  AmoDataWidth-1:0]                    read_swap;
+  logic       [  AmoDataWidth-1:0]                    read_compare;
 
   // EXECUTE STAGE
-  logic                                             exec_valid_q;
-  op_info_t                                         exec_info_q;
-  logic       [   LineWidth-1:0]                    exec_line_q;
-  logic       [AmoDataWidth-1:0]                    exec_old_q;
-  logic       [    AluWidth-1:0]                    exec_alu_a_q;
-  logic       [    AluWidth-1:0]                    exec_alu_b_q;
-  logic       [AmoDataWidth-1:0]                    exec_swap_q;
-  logic       [AmoDataWidth-1:0]                    exec_compare_q;
-  logic       [AmoDataWidth-1:0]                    exec_new_lane;
-  logic       [   LineBytes-1:0]                    exec_byte_enable;
-  logic                                             exec_wrote;
+  logic                                               exec_valid_q;
+  op_info_t                                           exec_info_q;
+  logic       [     LineWidth-1:0]                    exec_line_q;
+  logic       [  AmoDataWidth-1:0]                    exec_old_q;
+  logic       [      AluWidth-1:0]                    exec_alu_a_q;
+  logic       [      AluWidth-1:0]                    exec_alu_b_q;
+  logic       [  AmoDataWidth-1:0]                    exec_swap_q;
+  logic       [  AmoDataWidth-1:0]                    exec_compare_q;
+  logic       [  AmoDataWidth-1:0]                    exec_new_lane;
+  logic       [     LineBytes-1:0]                    exec_byte_enable;
+  logic                                               exec_wrote;
 
   // MERGE STAGE
-  logic                                             merge_valid_q;
-  op_id_t                                           merge_id_q;
-  logic       [   LineWidth-1:0]                    merge_line_q;
-  logic       [AmoDataWidth-1:0]                    merge_old_q;
-  logic       [AmoDataWidth-1:0]                    merge_new_lane_q;
-  logic       [   LineBytes-1:0]                    merge_byte_enable_q;
-  logic                                             merge_wrote_q;
-  logic       [   LineWidth-1:0]                    merged_line;
-  result_t                                          merge_result;
+  logic                                               merge_valid_q;
+  op_id_t                                             merge_id_q;
+  logic       [     LineWidth-1:0]                    merge_line_q;
+  logic       [  AmoDataWidth-1:0]                    merge_old_q;
+  logic       [  AmoDataWidth-1:0]                    merge_new_lane_q;
+  logic       [     LineBytes-1:0]                    merge_byte_enable_q;
+  logic                                               merge_wrote_q;
+  logic       [     LineWidth-1:0]                    merged_line;
+  result_t                                            merge_result;
 
   // FORWARDING SLOTS (0 is the newest)
-  logic       [ForwardSlots-1:0]                    forward_valid_q;
-  logic       [ForwardSlots-1:0][LineAddrWidth-1:0] forward_addr_q;
-  logic       [ForwardSlots-1:0][    LineWidth-1:0] forward_data_q;
-  logic       [ForwardSlots-1:0]                    forward_poison_q;
+  logic       [  ForwardSlots-1:0]                    forward_valid_q;
+  logic       [  ForwardSlots-1:0][LineAddrWidth-1:0] forward_addr_q;
+  logic       [  ForwardSlots-1:0][    LineWidth-1:0] forward_data_q;
+  logic       [  ForwardSlots-1:0]                    forward_poison_q;
 
-  // RESULT QUEUE
-  logic                                             queue_push_ready;
-  logic                                             queue_pop_valid;
-  logic                                             queue_pop;
-  logic       [ ResultWidth-1:0]                    queue_pop_data;
-  result_t                                          head;
-  // Count feeds the bound checker, full and empty are left unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [   SlotWidth-1:0]                    queue_count;
-  logic                                             queue_full;
-  logic                                             queue_empty;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                             write_sent_q;
-  logic                                             value_sent_q;
-  logic                                             write_done;
-  logic                                             value_done;
-  logic                                             done_valid_q;
-  amo_done_t                                        done_q;
+  // RESULT SLOTS (the oldest is head_q)
+  result_t    [    QueueDepth-1:0]                    slot_q;
+  logic       [    QueueDepth-1:0]                    slot_valid_q;
+  logic       [    QueueDepth-1:0]                    slot_written_q;  // nothing left to write
+  logic       [SlotIndexWidth-1:0]                    head_q;
+  logic       [SlotIndexWidth-1:0]                    tail_q;
+  logic       [    QueueDepth-1:0]                    write_pending;
+  logic       [    QueueDepth-1:0]                    write_clear;  // pending, bank not read now
+  logic                                               write_pick_valid;
+  logic       [SlotIndexWidth-1:0]                    write_pick;
+  logic                                               write_held_q;
+  logic       [SlotIndexWidth-1:0]                    write_held_slot_q;
+  logic                                               write_fire;
+  logic                                               queue_push_ready;
+  logic                                               queue_pop_valid;
+  logic                                               queue_pop;
+  logic       [     SlotWidth-1:0]                    queue_count;
+  logic                                               value_sent_q;
+  logic                                               write_done;
+  logic                                               value_done;
+  logic                                               done_valid_q;
+  amo_done_t                                          done_q;
 
   // ISSUE AND LAUNCH
   // An op that cannot launch waits in the hold register. That happens when
@@ -312,52 +322,106 @@ module ak_amo_unit
     end
   end
 
-  // RESULT QUEUE
-  ak_fifo #(
-      .WIDTH(ResultWidth),
-      .DEPTH(QueueDepth)
-  ) u_result_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(merge_valid_q),
-      .push_ready(queue_push_ready),
-      .push_data (merge_result),
-      .pop_valid (queue_pop_valid),
-      .pop_ready (queue_pop),
-      .pop_data  (queue_pop_data),
-      .count     (queue_count),
-      .full      (queue_full),
-      .empty     (queue_empty)
-  );
+  // RESULT SLOTS
+  // Old values and done leave in issue order, line writes in any order. A
+  // write outside the bank of this cycle's line read is preferred, because
+  // the two would compete for the bank and a refused read stalls the unit.
+  always_comb begin
+    for (int slot = 0; slot < QueueDepth; slot++) begin
+      write_pending[slot] = slot_valid_q[slot] && !slot_written_q[slot];
+      write_clear[slot] = write_pending[slot] && !(line_rd.req_valid &&
+          slot_q[slot].entry[BankWidth-1:0] == line_rd.req_entry[BankWidth-1:0]);
+    end
+  end
 
-  assign head = result_t'(queue_pop_data);
+  // Refused write again, else the oldest clear slot, else the oldest pending one
+  always_comb begin
+    logic                      clear_found;
+    logic [SlotIndexWidth-1:0] clear_slot;
+    logic                      pending_found;
+    logic [SlotIndexWidth-1:0] pending_slot;
+
+    clear_found   = 1'b0;
+    clear_slot    = head_q;
+    pending_found = 1'b0;
+    pending_slot  = head_q;
+    for (int age = QueueDepth - 1; age >= 0; age--) begin
+      if (write_clear[head_q+SlotIndexWidth'(age)]) begin
+        clear_found = 1'b1;
+        clear_slot  = head_q + SlotIndexWidth'(age);
+      end
+      if (write_pending[head_q+SlotIndexWidth'(age)]) begin
+        pending_found = 1'b1;
+        pending_slot  = head_q + SlotIndexWidth'(age);
+      end
+    end
+
+    if (write_held_q) begin
+      write_pick_valid = 1'b1;
+      write_pick       = write_held_slot_q;
+    end else begin
+      write_pick_valid = pending_found;
+      write_pick       = clear_found ? clear_slot : pending_slot;
+    end
+  end
+
+  assign write_fire           = line_wr.valid && line_wr.ready;
+  assign queue_pop_valid      = slot_valid_q[head_q];
+  assign queue_push_ready     = queue_count != SlotWidth'(QueueDepth);
 
   // OUTPUTS
-  assign line_wr.valid = queue_pop_valid && head.wrote && !write_sent_q;
-  assign line_wr.entry = head.entry;
-  assign line_wr.data = head.line;
+  assign line_wr.valid        = write_pick_valid;
+  assign line_wr.entry        = slot_q[write_pick].entry;
+  assign line_wr.data         = slot_q[write_pick].line;
 
-  assign old_value.valid = queue_pop_valid && !value_sent_q;
-  assign old_value.rsp.source = head.source;
-  assign old_value.rsp.tag = head.tag;
-  assign old_value.rsp.data = head.old_value;
-  assign old_value.rsp.poison = head.poison;
+  assign old_value.valid      = queue_pop_valid && !value_sent_q;
+  assign old_value.rsp.source = slot_q[head_q].source;
+  assign old_value.rsp.tag    = slot_q[head_q].tag;
+  assign old_value.rsp.data   = slot_q[head_q].old_value;
+  assign old_value.rsp.poison = slot_q[head_q].poison;
 
-  assign write_done = !head.wrote || write_sent_q || line_wr.ready;
-  assign value_done = value_sent_q || old_value.ready;
-  assign queue_pop = queue_pop_valid && write_done && value_done;
+  assign write_done           = slot_written_q[head_q] || (write_fire && write_pick == head_q);
+  assign value_done           = value_sent_q || old_value.ready;
+  assign queue_pop            = queue_pop_valid && write_done && value_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_sent_q <= 1'b0;
-      value_sent_q <= 1'b0;
-      slots_used_q <= '0;
-      done_valid_q <= 1'b0;
+      slot_valid_q   <= '0;
+      slot_written_q <= '0;
+      head_q         <= '0;
+      tail_q         <= '0;
+      queue_count    <= '0;
+      write_held_q   <= 1'b0;
+      value_sent_q   <= 1'b0;
+      slots_used_q   <= '0;
+      done_valid_q   <= 1'b0;
     end else begin
-      write_sent_q <= !queue_pop && (write_sent_q || (line_wr.valid && line_wr.ready));
+      if (merge_valid_q) begin
+        slot_valid_q[tail_q]   <= 1'b1;
+        slot_written_q[tail_q] <= !merge_wrote_q;
+        tail_q                 <= tail_q + 1'b1;
+      end
+      if (write_fire) begin
+        slot_written_q[write_pick] <= 1'b1;
+      end
+      if (queue_pop) begin
+        slot_valid_q[head_q] <= 1'b0;
+        head_q               <= head_q + 1'b1;
+      end
+      queue_count  <= queue_count + SlotWidth'(merge_valid_q) - SlotWidth'(queue_pop);
+      write_held_q <= line_wr.valid && !line_wr.ready;
       value_sent_q <= !queue_pop && (value_sent_q || (old_value.valid && old_value.ready));
       slots_used_q <= slots_used_q + SlotWidth'(issue_fire) - SlotWidth'(queue_pop);
       done_valid_q <= queue_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_valid_q) begin
+      slot_q[tail_q] <= merge_result;
+    end
+    if (line_wr.valid) begin
+      write_held_slot_q <= write_pick;
     end
   end
 
@@ -366,9 +430,9 @@ module ak_amo_unit
   // before the tracker queues the memory write.
   always_ff @(posedge clk) begin
     if (queue_pop) begin
-      done_q.entry  <= head.entry;
-      done_q.wrote  <= head.wrote;
-      done_q.poison <= head.poison;
+      done_q.entry  <= slot_q[head_q].entry;
+      done_q.wrote  <= slot_q[head_q].wrote;
+      done_q.poison <= slot_q[head_q].poison;
     end
   end
 

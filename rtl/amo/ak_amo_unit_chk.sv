@@ -24,6 +24,7 @@ module ak_amo_unit_chk
     input logic                  line_wr_ready,
     input logic [EntryWidth-1:0] line_wr_entry,
     input logic [ LineWidth-1:0] line_wr_data,
+    input logic                  line_wr_poison,     // poison of the result being written
 
     // OLD VALUE
     input logic     old_value_valid,
@@ -96,7 +97,7 @@ module ak_amo_unit_chk
   else $error("line write changed while refused");
 
   poison_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n) line_wr_valid |-> !old_value_rsp.poison)
+  assert property (@(posedge clk) disable iff (!rst_n) line_wr_valid |-> !line_wr_poison)
   else $error("poisoned atomic wrote its line");
 
   // OLD VALUE

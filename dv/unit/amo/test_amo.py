@@ -282,11 +282,13 @@ class AmoBench:
             self.operand_reply = int(dut.operand_rd_req_entry.value)
 
         if int(dut.line_wr_valid.value) and int(dut.line_wr_ready.value):
-            assert self.expect_write, "unexpected line write"
-            item = self.expect_write.popleft()
+            # Line writes may leave in any order, each to its own entry.
             entry = int(dut.line_wr_entry.value)
+            waiting = [item for item in self.expect_write if item.entry == entry]
+            assert waiting, f"unexpected line write to entry {entry}"
+            item = waiting[0]
+            self.expect_write.remove(item)
             data = int(dut.line_wr_data.value).to_bytes(model.LINE_BYTES, "little")
-            assert entry == item.entry, f"line write to entry {entry}, expected {item.entry}"
             assert data == item.outcome.line, (
                 f"line write data mismatch for {model.OP_NAMES[item.spec.op]} size "
                 f"{item.spec.size} offset {item.spec.offset}: got {data.hex()} "
