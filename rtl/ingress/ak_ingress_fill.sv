@@ -34,9 +34,12 @@ module ak_ingress_fill
   logic                   unused_empty;
   logic                   written;
 
+  // The head is registered because its entry and kind feed the line buffer
+  // arbitration, whose grants reach other units in the same cycle.
   ak_fifo #(
-      .WIDTH($bits(fill_t)),
-      .DEPTH(DEPTH)
+      .WIDTH     ($bits(fill_t)),
+      .DEPTH     (DEPTH),
+      .OUTPUT_REG(1'b1)
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),

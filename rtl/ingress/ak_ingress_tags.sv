@@ -16,20 +16,51 @@ module ak_ingress_tags
 
   localparam int unsigned TagCount = 1 << HostTagWidth;
 
-  logic [TagCount-1:0] in_use_q;
-  logic [TagCount-1:0] set_mask;
-  logic [TagCount-1:0] clear_mask;
+  logic [    TagCount-1:0] in_use_q;
+  logic [    TagCount-1:0] set_mask;
+  logic [    TagCount-1:0] clear_mask;
+  logic                    ndr_release_q;
+  logic [HostTagWidth-1:0] ndr_release_tag_q;
+  logic                    drs_release_q;
+  logic [HostTagWidth-1:0] drs_release_tag_q;
+  logic                    ndr_release_pending;
+  logic                    drs_release_pending;
 
-  assign lookup_in_use = in_use_q[lookup_tag];
+  // RELEASE REGISTERS
+  // Releases come late from the egress send logic, so they are registered
+  // before the 1,024-way decode and land in in_use_q one cycle later. A
+  // release of the tag set in the same cycle is stale and is dropped here,
+  // because the set wins.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ndr_release_q <= 1'b0;
+      drs_release_q <= 1'b0;
+    end else begin
+      ndr_release_q <= ndr_clear_valid && !(set_valid && set_tag == ndr_clear_tag);
+      drs_release_q <= drs_clear_valid && !(set_valid && set_tag == drs_clear_tag);
+    end
+  end
 
-  // A set wins over a release of the same tag in one cycle. The lookup saw the
-  // tag free, so such a release can only be a stale one.
+  always_ff @(posedge clk) begin
+    ndr_release_tag_q <= ndr_clear_tag;
+    drs_release_tag_q <= drs_clear_tag;
+  end
+
+  // LOOKUP
+  // A registered release already counts as free, so the lookup sees the same
+  // state as with a release applied at once.
+  assign ndr_release_pending = ndr_release_q && ndr_release_tag_q == lookup_tag;
+  assign drs_release_pending = drs_release_q && drs_release_tag_q == lookup_tag;
+  assign lookup_in_use = in_use_q[lookup_tag] && !ndr_release_pending && !drs_release_pending;
+
+  // BITMAP UPDATE
+  // A registered release is older than any set in its cycle, so the set wins.
   always_comb begin
     set_mask = '0;
     clear_mask = '0;
     set_mask[set_tag] = set_valid;
-    clear_mask[ndr_clear_tag] = ndr_clear_valid;
-    clear_mask[drs_clear_tag] = clear_mask[drs_clear_tag] | drs_clear_valid;
+    clear_mask[ndr_release_tag_q] = ndr_release_q;
+    clear_mask[drs_release_tag_q] = clear_mask[drs_release_tag_q] | drs_release_q;
   end
 
   always_ff @(posedge clk) begin

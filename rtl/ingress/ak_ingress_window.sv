@@ -15,14 +15,19 @@ module ak_ingress_window
   localparam int unsigned DiffWidth = HostGranuleWidth + 1;
 
   logic [NUM_WINDOWS-1:0][      DiffWidth-1:0] offset_q;  // top bit is the borrow
+  logic [NUM_WINDOWS-1:0][DpaGranuleWidth-1:0] dpa_q;
   logic [NUM_WINDOWS-1:0]                      window_hit;
   logic [NUM_WINDOWS-1:0][DpaGranuleWidth-1:0] window_dpa;
 
-  // STAGE 1: OFFSET INTO EACH WINDOW
+  // STAGE 1: OFFSET AND DPA FOR EACH WINDOW
+  // The DPA needs only the low offset bits, so it is summed here with the
+  // offset. This keeps the adder off the hit select in stage 2.
   always_ff @(posedge clk) begin
     if (load) begin
       for (int w = 0; w < NUM_WINDOWS; w++) begin
         offset_q[w] <= {1'b0, granule} - {1'b0, windows[w].host_base};
+        dpa_q[w] <= granule[DpaGranuleWidth-1:0] - windows[w].host_base[DpaGranuleWidth-1:0] +
+            windows[w].dpa_base;
       end
     end
   end
@@ -34,7 +39,7 @@ module ak_ingress_window
           && !offset_q[w][DiffWidth-1]
           && (offset_q[w][HostGranuleWidth-1:DpaGranuleWidth] == '0)
           && (offset_q[w][DpaGranuleWidth-1:0] < windows[w].size);
-      window_dpa[w] = offset_q[w][DpaGranuleWidth-1:0] + windows[w].dpa_base;
+      window_dpa[w] = dpa_q[w];
     end
   end
 

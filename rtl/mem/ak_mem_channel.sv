@@ -66,8 +66,10 @@ module ak_mem_channel
   localparam logic [2:0] BurstSize = 3'd6;  // 64 bytes
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] RespOkay = 2'b00;
+  localparam int unsigned CommandStageDepth = 2;
   localparam int unsigned AddressDepth = 2;
   localparam int unsigned ReadDataDepth = 2;
+  localparam int unsigned SlotWriteDepth = 2;
   localparam int unsigned WriteCmdDepth = 4;
   localparam int unsigned WriteDataDepth = 4;
   localparam int unsigned WriteDataCountWidth = $clog2(WriteDataDepth + 1);
@@ -79,6 +81,17 @@ module ak_mem_channel
   } address_t;
 
   typedef struct packed {
+    logic [EntryWidth-1:0]    entry;
+    logic [LineAddrWidth-1:0] line;
+  } read_request_t;
+
+  typedef struct packed {
+    logic [EntryWidth-1:0]    entry;
+    logic [LineAddrWidth-1:0] line;
+    logic                     poison;
+  } write_request_t;
+
+  typedef struct packed {
     logic [EntryWidth-1:0] entry;
     logic                  poison;
   } write_cmd_t;
@@ -87,6 +100,13 @@ module ak_mem_channel
     logic [LineWidth-1:0] data;
     logic                 poison;
   } write_beat_t;
+
+  typedef struct packed {
+    logic [EntryWidth-1:0] entry;
+    logic [LineWidth-1:0]  data;
+    logic                  poison;
+    logic                  error;
+  } slot_write_t;
 
   typedef struct packed {
     logic [MemIdWidth-1:0] id;
@@ -105,16 +125,69 @@ module ak_mem_channel
   // The FIFO occupancy outputs are left open throughout.
   /* verilator lint_off PINCONNECTEMPTY */
 
+  // COMMAND STAGES
+  // Tracker commands are registered before the ID hash and the list update,
+  // because they arrive late in the cycle. A two-entry stage keeps one
+  // command a cycle with a ready that comes from a flop.
+  read_request_t  rd_push;
+  read_request_t  rd_staged;
+  logic           rd_staged_valid;
+  write_request_t wr_push;
+  write_request_t wr_staged;
+  logic           wr_staged_valid;
+  logic           wr_staged_ready;
+  logic           ar_push_ready;
+
+  assign rd_push.entry  = rd_cmd.entry;
+  assign rd_push.line   = rd_cmd.line;
+  assign wr_push.entry  = wr_cmd.entry;
+  assign wr_push.line   = wr_cmd.line;
+  assign wr_push.poison = wr_cmd.poison;
+
+  ak_fifo #(
+      .WIDTH     ($bits(read_request_t)),
+      .DEPTH     (CommandStageDepth),
+      .OUTPUT_REG(1'b1)
+  ) u_rd_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rd_cmd.valid),
+      .push_ready(rd_cmd.ready),
+      .push_data (rd_push),
+      .pop_valid (rd_staged_valid),
+      .pop_ready (ar_push_ready),
+      .pop_data  (rd_staged),
+      .count     (),
+      .full      (),
+      .empty     ()
+  );
+
+  ak_fifo #(
+      .WIDTH     ($bits(write_request_t)),
+      .DEPTH     (CommandStageDepth),
+      .OUTPUT_REG(1'b1)
+  ) u_wr_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(wr_cmd.valid),
+      .push_ready(wr_cmd.ready),
+      .push_data (wr_push),
+      .pop_valid (wr_staged_valid),
+      .pop_ready (wr_staged_ready),
+      .pop_data  (wr_staged),
+      .count     (),
+      .full      (),
+      .empty     ()
+  );
+
   // READ ADDRESS
   address_t ar_push;
   address_t ar_head;
-  logic     ar_push_ready;
   logic     rd_accept;
 
-  assign ar_push.id   = id_hash(rd_cmd.line);
-  assign ar_push.line = rd_cmd.line;
-  assign rd_cmd.ready = ar_push_ready;
-  assign rd_accept    = rd_cmd.valid && ar_push_ready;
+  assign ar_push.id   = id_hash(rd_staged.line);
+  assign ar_push.line = rd_staged.line;
+  assign rd_accept    = rd_staged_valid && ar_push_ready;
 
   ak_fifo #(
       .WIDTH($bits(address_t)),
@@ -122,7 +195,7 @@ module ak_mem_channel
   ) u_ar_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rd_cmd.valid),
+      .push_valid(rd_staged_valid),
       .push_ready(ar_push_ready),
       .push_data (ar_push),
       .pop_valid (arvalid),
@@ -158,7 +231,7 @@ module ak_mem_channel
       .rst_n       (rst_n),
       .append_valid(rd_accept),
       .append_id   (ar_push.id),
-      .append_entry(rd_cmd.entry),
+      .append_entry(rd_staged.entry),
       .lookup_id   (r_head.id),
       .lookup_valid(read_head_valid),
       .lookup_entry(read_head_entry),
@@ -166,16 +239,18 @@ module ak_mem_channel
   );
 
   // READ DATA
-  // R beats wait in a two-entry queue so that rready comes from a flop. The
-  // queue fills, and rready falls, while the line buffer refuses the write.
+  // R beats wait in a two-entry queue so that rready and the ID of the head
+  // beat come from flops. The queue fills, and rready falls, while the line
+  // buffer refuses the write.
   assign r_push.id     = rid;
   assign r_push.data   = rdata;
   assign r_push.poison = ruser || rresp != RespOkay;
   assign r_push.error  = rresp != RespOkay;
 
   ak_fifo #(
-      .WIDTH($bits(read_beat_t)),
-      .DEPTH(ReadDataDepth)
+      .WIDTH     ($bits(read_beat_t)),
+      .DEPTH     (ReadDataDepth),
+      .OUTPUT_REG(1'b1)
   ) u_r_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -191,39 +266,43 @@ module ak_mem_channel
   );
 
   // SLOT WRITE STAGE
-  // The beat takes its entry from the list on its way into this register,
-  // which keeps the ID lookup off the line buffer arbitration path.
-  logic                  slot_valid_q;
-  logic [EntryWidth-1:0] slot_entry_q;
-  logic [ LineWidth-1:0] slot_data_q;
-  logic                  slot_poison_q;
-  logic                  slot_error_q;
-  logic                  slot_written;
+  // The beat takes its entry from the list on its way into this two-entry
+  // stage. Its ready comes from a flop, which keeps the line buffer
+  // arbitration off the list pop and the ID lookup.
+  slot_write_t slot_push;
+  slot_write_t slot_head;
+  logic        slot_push_ready;
+  logic        slot_valid;
+  logic        slot_written;
 
-  assign slot_advance = !slot_valid_q || slot_wr.ready;
-  assign read_pop     = r_head_valid && slot_advance;
-  assign slot_written = slot_valid_q && slot_wr.ready;
+  assign slot_advance     = slot_push_ready;
+  assign read_pop         = r_head_valid && slot_advance;
+  assign slot_push.entry  = read_head_entry;
+  assign slot_push.data   = r_head.data;
+  assign slot_push.poison = r_head.poison;
+  assign slot_push.error  = r_head.error;
+  assign slot_written     = slot_valid && slot_wr.ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_valid_q <= 1'b0;
-    end else if (slot_advance) begin
-      slot_valid_q <= r_head_valid;
-    end
-  end
+  ak_fifo #(
+      .WIDTH($bits(slot_write_t)),
+      .DEPTH(SlotWriteDepth)
+  ) u_slot_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(r_head_valid),
+      .push_ready(slot_push_ready),
+      .push_data (slot_push),
+      .pop_valid (slot_valid),
+      .pop_ready (slot_wr.ready),
+      .pop_data  (slot_head),
+      .count     (),
+      .full      (),
+      .empty     ()
+  );
 
-  always_ff @(posedge clk) begin
-    if (read_pop) begin
-      slot_entry_q  <= read_head_entry;
-      slot_data_q   <= r_head.data;
-      slot_poison_q <= r_head.poison;
-      slot_error_q  <= r_head.error;
-    end
-  end
-
-  assign slot_wr.valid = slot_valid_q;
-  assign slot_wr.entry = slot_entry_q;
-  assign slot_wr.data  = slot_data_q;
+  assign slot_wr.valid = slot_valid;
+  assign slot_wr.entry = slot_head.entry;
+  assign slot_wr.data  = slot_head.data;
 
   // READ COMPLETION
   always_ff @(posedge clk) begin
@@ -236,9 +315,9 @@ module ak_mem_channel
 
   always_ff @(posedge clk) begin
     if (slot_written) begin
-      cpl.rd_entry  <= slot_entry_q;
-      cpl.rd_poison <= slot_poison_q;
-      cpl.rd_error  <= slot_error_q;
+      cpl.rd_entry  <= slot_head.entry;
+      cpl.rd_poison <= slot_head.poison;
+      cpl.rd_error  <= slot_head.error;
     end
   end
 
@@ -252,12 +331,12 @@ module ak_mem_channel
   logic       wcmd_head_valid;
   logic       wr_accept;
 
-  assign aw_push.id       = id_hash(wr_cmd.line);
-  assign aw_push.line     = wr_cmd.line;
-  assign wcmd_push.entry  = wr_cmd.entry;
-  assign wcmd_push.poison = wr_cmd.poison;
-  assign wr_cmd.ready     = aw_push_ready && wcmd_push_ready;
-  assign wr_accept        = wr_cmd.valid && wr_cmd.ready;
+  assign aw_push.id       = id_hash(wr_staged.line);
+  assign aw_push.line     = wr_staged.line;
+  assign wcmd_push.entry  = wr_staged.entry;
+  assign wcmd_push.poison = wr_staged.poison;
+  assign wr_staged_ready  = aw_push_ready && wcmd_push_ready;
+  assign wr_accept        = wr_staged_valid && wr_staged_ready;
 
   ak_fifo #(
       .WIDTH($bits(address_t)),
@@ -265,7 +344,7 @@ module ak_mem_channel
   ) u_aw_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(wr_cmd.valid && wcmd_push_ready),
+      .push_valid(wr_staged_valid && wcmd_push_ready),
       .push_ready(aw_push_ready),
       .push_data (aw_push),
       .pop_valid (awvalid),
@@ -282,7 +361,7 @@ module ak_mem_channel
   ) u_wcmd_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(wr_cmd.valid && aw_push_ready),
+      .push_valid(wr_staged_valid && aw_push_ready),
       .push_ready(wcmd_push_ready),
       .push_data (wcmd_push),
       .pop_valid (wcmd_head_valid),
@@ -315,7 +394,7 @@ module ak_mem_channel
       .rst_n       (rst_n),
       .append_valid(wr_accept),
       .append_id   (aw_push.id),
-      .append_entry(wr_cmd.entry),
+      .append_entry(wr_staged.entry),
       .lookup_id   (b_id_q),
       .lookup_valid(write_head_valid),
       .lookup_entry(write_head_entry),
