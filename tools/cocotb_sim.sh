@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+for name in SIM_PYTHON SIM_FILELIST SIM_TOPLEVEL SIM_WORKDIR SIM_SEED; do
+  if [[ -z "${!name:-}" ]]; then
+    echo "cocotb_sim.sh: $name is not set" >&2
+    exit 2
+  fi
+done
+
+if ! command -v poppy > /dev/null; then
+  echo "cocotb_sim.sh: poppy is not on PATH" >&2
+  exit 2
+fi
+
+# COCOTB LIBRARIES
+# Poppy loads cocotb through the Icarus flavour of its VPI library.
+vpi_library=$("$SIM_PYTHON" -m cocotb_tools.config --lib-name-path vpi icarus)
+libpython=$("$SIM_PYTHON" -m cocotb_tools.config --libpython)
+entry_point=$("$SIM_PYTHON" -m cocotb_tools.config --pygpi-entry-point)
+export PYGPI_PYTHON_BIN="$SIM_PYTHON"
+export GPI_USERS="${libpython};${entry_point}"
+
+# COMMAND LINE
+arguments=(sim -f "$SIM_FILELIST" --top "$SIM_TOPLEVEL" --seed "$SIM_SEED"
+  --timescale 1ns/1ps -vpi "$vpi_library")
+for define in ${SIM_DEFINES:-}; do
+  arguments+=(-D "$define")
+done
+for parameter in ${SIM_PARAMETERS:-}; do
+  arguments+=(-G "$parameter")
+done
+
+cd "$SIM_WORKDIR"
+echo "poppy ${arguments[*]}"
+exec poppy "${arguments[@]}"
