@@ -120,10 +120,18 @@ class Knobs:
 class TrackerBench:
     """Drives every tracker port each cycle and checks it against an ordering model."""
 
+    @staticmethod
+    def read_size(dut):
+        """Entry count of the wrapper, from its parameter or the environment."""
+        try:
+            return int(dut.TRACKERS.value)
+        except (AttributeError, TypeError, ValueError):
+            return int(os.environ.get("TRACKERS", "256"))
+
     def __init__(self, dut):
         self.dut = dut
         self.log = dut._log
-        self.trackers = int(os.environ.get("TRACKERS", "256"))
+        self.trackers = self.read_size(dut)
         self.knobs = Knobs()
         self.cycle = 0
         self.requests = []

@@ -1,0 +1,93 @@
+BUILD_DIR ?= $(CURDIR)/build
+PYTHON ?= python3
+SEED ?= 1
+JOBS ?= 2
+TESTS ?=
+BACKEND ?= default
+
+TOOLS_DIR := tools
+BUILDS := 1h 2h
+TOP_1h := ak_dcoh_1h
+TOP_2h := ak_dcoh_2h
+DESIGN_LIST_1h := rtl/ak_dcoh_1h.f
+DESIGN_LIST_2h := rtl/ak_dcoh_2h.f
+SIM_LIST := rtl/sim.f
+MACRO_MODELS = $(sort $(wildcard rtl/macros/*.sv))
+VERILATOR_WAIVERS := rtl/lint_waivers.vlt
+SLANG_WAIVERS := rtl/lint_waivers.slang
+MODEL_SCRIPT := formal/protocol/run.sh
+
+include $(TOOLS_DIR)/tools.mk
+include $(TOOLS_DIR)/synth.mk
+
+ifeq ($(BACKEND),verilator)
+RUNNER_BACKEND := --backend verilator
+else
+RUNNER_BACKEND := --backend hook --sim-hook $(SIM_HOOK)
+endif
+
+.PHONY: all lint elab test unit-sv model clean lint-waivers
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+all: lint elab test
+
+# LINT
+lint: lint-waivers $(addprefix lint-,$(BUILDS))
+
+# Every waiver line needs a reason, on the line itself or in a comment
+# directly above it.
+lint-waivers:
+	@for file in $(VERILATOR_WAIVERS) $(SLANG_WAIVERS); do \
+	  test -f $$file || { echo "lint: $$file is missing"; exit 1; }; \
+	  awk -v file=$$file ' \
+	    /lint_off|^[ \t]*-W|--suppress/ && !/\/\/.*[A-Za-z]/ && !reason { \
+	      print file ":" NR ": waiver without a reason"; bad = 1 } \
+	    { reason = ($$0 ~ /^[ \t]*(\/\/|#)/) } \
+	    END { exit bad }' $$file || exit 1; \
+	done
+
+$(addprefix lint-,$(BUILDS)): lint-%: lint-verilator-% lint-slang-%
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
+	@command -v verilator > /dev/null || { echo "lint: verilator is not on PATH"; exit 1; }
+	verilator --lint-only -Wall --timing --top-module $(TOP_$*) \
+	  $(VERILATOR_WAIVERS) -f $(DESIGN_LIST_$*) -f $(SIM_LIST)
+	@echo "lint $(TOP_$*): Verilator pass"
+
+# slang exits 0 with warnings, so its closing line is read as well
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
+	@command -v slang > /dev/null || { echo "lint: slang is not on PATH"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/lint/$*
+	@slang --top $(TOP_$*) --error-limit=0 -f $(SLANG_WAIVERS) \
+	  -f $(DESIGN_LIST_$*) -f $(SIM_LIST) > $(BUILD_DIR)/lint/$*/slang.log 2>&1; \
+	status=$$?; \
+	if [ $$status -ne 0 ] || ! tail -n 1 $(BUILD_DIR)/lint/$*/slang.log | \
+	    grep -qx 'Build succeeded: 0 errors, 0 warnings'; then \
+	  cat $(BUILD_DIR)/lint/$*/slang.log; \
+	  echo "lint $(TOP_$*): slang failed (exit $$status)"; exit 1; \
+	fi; \
+	echo "lint $(TOP_$*): slang pass"
+
+# SYNTHESIS ELABORATION
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@$(call synthesis_lint,$(TOP_$*),$(DESIGN_LIST_$*),$(BUILD_DIR)/elab/$*)
+
+# SIMULATION
+test:
+	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/test $(RUNNER_BACKEND) \
+	  --seed $(SEED) --jobs $(JOBS) --tests "$(TESTS)"
+
+# SYSTEMVERILOG UNIT BENCHES
+unit-sv:
+	SIM_SV=$(SV_SIM_HOOK) SIM_SEED=$(SEED) bash dv/unit/common/run.sh
+
+# PROTOCOL MODEL
+model:
+	@test -f $(MODEL_SCRIPT) || { echo "model: $(MODEL_SCRIPT) is missing"; exit 1; }
+	BUILD_DIR=$(BUILD_DIR)/model bash $(MODEL_SCRIPT)
+
+clean:
+	rm -rf $(BUILD_DIR)
