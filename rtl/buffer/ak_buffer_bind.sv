@@ -1,6 +1,8 @@
 // Checker binds for the line and operand buffers.
 bind ak_line_buffer ak_line_buffer_chk #(
-    .TRACKERS(TRACKERS)
+    .TRACKERS        (TRACKERS),
+    .PRIORITY_CLIENTS(PriorityClients),
+    .PRIORITY_LIMIT  (PriorityLimit)
 ) u_ak_line_buffer_chk (
     .clk           (clk),
     .rst_n         (rst_n),

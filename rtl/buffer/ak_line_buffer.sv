@@ -31,6 +31,15 @@ module ak_line_buffer
   localparam int unsigned RdClients = 5;
   localparam int unsigned Clients = WrClients + RdClients;
   localparam int unsigned ClientIndexWidth = $clog2(Clients);
+  localparam int unsigned AmoWrClient = 4;
+  localparam int unsigned EgressRdClient0 = 8;
+  localparam int unsigned EgressRdClient1 = 9;
+  localparam int unsigned AmoRdClient = 10;
+  localparam logic [Clients-1:0] PriorityClients = (Clients'(1) << AmoWrClient) |
+      (Clients'(1) << EgressRdClient0) | (Clients'(1) << EgressRdClient1) |
+      (Clients'(1) << AmoRdClient);
+  localparam int unsigned PriorityLimit = 4;  // cycles a client waits before round-robin
+  localparam int unsigned WaitWidth = $clog2(PriorityLimit + 1);
 
   if (TRACKERS % Banks != 0 || TRACKERS > MaxTrackers) begin : g_bad_size
     $error("ak_line_buffer: TRACKERS must be a multiple of 8 and at most MaxTrackers");
@@ -100,6 +109,32 @@ module ak_line_buffer
     assign client_row[client]  = RowWidth'(row_bits);
   end
 
+  // WAIT COUNTERS
+  // A client refused for PriorityLimit cycles is overdue and turns its bank
+  // back to plain round-robin until it is served. The atomic unit and the
+  // egress line reads can then take a bank first without starving the other
+  // clients.
+  logic [Clients-1:0][WaitWidth-1:0] wait_q;
+  logic [Clients-1:0]                overdue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else begin
+      for (int client = 0; client < Clients; client++) begin
+        if (!client_valid[client] || client_ready[client]) begin
+          wait_q[client] <= '0;
+        end else if (!overdue[client]) begin
+          wait_q[client] <= wait_q[client] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar client = 0; client < Clients; client++) begin : g_overdue
+    assign overdue[client] = wait_q[client] == WaitWidth'(PriorityLimit);
+  end
+
   // BANKS
   logic [Banks-1:0][  Clients-1:0] bank_request;
   logic [Banks-1:0][  Clients-1:0] bank_grant;
@@ -107,6 +142,14 @@ module ak_line_buffer
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     logic                        access;
+    logic                        urgent;
+    logic                        amo_read_first;
+    logic                        amo_write_first;
+    logic                        egress_first;
+    logic [                 1:0] egress_grant;
+    logic                        unused_egress_index;
+    logic [         Clients-1:0] egress_bank_grant;
+    logic [         Clients-1:0] rr_grant;
     logic                        write;
     logic [        RowWidth-1:0] row;
     logic [       LineWidth-1:0] data;
@@ -119,9 +162,36 @@ module ak_line_buffer
           client_bank[client] == BankWidth'(bank);
     end
 
-    // Round-robin over the clients that target this bank, with a grant in
-    // every cycle that has a request
+    // Atomic read, atomic write, the egress reads, then round-robin over the
+    // others. An overdue client on the bank hands every grant to the
+    // round-robin, whose pointer moves only on its own grants. The egress
+    // reads go early because a refused one holds the tracker response port,
+    // while the other clients lose only latency.
     assign access = |bank_request[bank];
+    assign urgent = |(bank_request[bank] & overdue);
+    assign amo_read_first = !urgent && bank_request[bank][AmoRdClient];
+    assign amo_write_first = !urgent && !bank_request[bank][AmoRdClient] &&
+        bank_request[bank][AmoWrClient];
+    assign egress_first = !urgent && !bank_request[bank][AmoRdClient] &&
+        !bank_request[bank][AmoWrClient] &&
+        (bank_request[bank][EgressRdClient0] || bank_request[bank][EgressRdClient1]);
+
+    ak_rr_arb #(
+        .NUM_REQ(2)
+    ) u_egress_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        ({bank_request[bank][EgressRdClient1], bank_request[bank][EgressRdClient0]}),
+        .advance    (egress_first),
+        .grant      (egress_grant),
+        .grant_index(unused_egress_index)
+    );
+
+    always_comb begin
+      egress_bank_grant                  = '0;
+      egress_bank_grant[EgressRdClient0] = egress_grant[0];
+      egress_bank_grant[EgressRdClient1] = egress_grant[1];
+    end
 
     ak_rr_arb #(
         .NUM_REQ(Clients)
@@ -129,10 +199,14 @@ module ak_line_buffer
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (bank_request[bank]),
-        .advance    (access),
-        .grant      (bank_grant[bank]),
+        .advance    (access && !amo_read_first && !amo_write_first && !egress_first),
+        .grant      (rr_grant),
         .grant_index(grant_index)
     );
+
+    assign bank_grant[bank] = amo_read_first ? Clients'(1) << AmoRdClient :
+        amo_write_first ? Clients'(1) << AmoWrClient :
+        egress_first ? egress_bank_grant : rr_grant;
 
     // One-hot grant selects the row and the write data
     always_comb begin

@@ -6,7 +6,9 @@ module ak_line_buffer_chk
     parameter int unsigned BANKS = 8,
     parameter int unsigned WR_CLIENTS = 6,
     parameter int unsigned RD_CLIENTS = 5,
-    localparam int unsigned Clients = WR_CLIENTS + RD_CLIENTS
+    localparam int unsigned Clients = WR_CLIENTS + RD_CLIENTS,
+    parameter logic [Clients-1:0] PRIORITY_CLIENTS = 11'h710,
+    parameter int unsigned PRIORITY_LIMIT = 4
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -20,7 +22,11 @@ module ak_line_buffer_chk
     input logic [RD_CLIENTS-1:0][ LineWidth-1:0] response_data
 );
 
-  localparam int unsigned WaitWidth = $clog2(Clients + 1);
+  localparam int unsigned BankWidth = $clog2(BANKS);
+  localparam int unsigned PriorityPassBound = PRIORITY_LIMIT + $countones(PRIORITY_CLIENTS);
+  localparam int unsigned WaitBound = PRIORITY_LIMIT + Clients - 1;
+  localparam int unsigned WaitWidth = $clog2(WaitBound + 2);
+  localparam int unsigned PassWidth = $clog2(PriorityPassBound + 2);
 
   logic [Clients-1:0] accept;
 
@@ -28,7 +34,12 @@ module ak_line_buffer_chk
 
   // PER CLIENT
   for (genvar client = 0; client < Clients; client++) begin : g_client
+    logic                 waiting;
+    logic [  Clients-1:0] same_bank;
+    logic [  Clients-1:0] passed;
+    logic [  Clients-1:0] passed_q;  // other clients served while this one waits
     logic [WaitWidth-1:0] wait_q;
+    logic [PassWidth-1:0] priority_pass_q;
 
     a_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -48,20 +59,48 @@ module ak_line_buffer_chk
         client_ready[client] |-> client_valid[client])
     else $error("ak_line_buffer: client %0d granted without a request", client);
 
-    // A waiting client sees every other client served at most once first.
+    // A waiting client sees every client outside PRIORITY_CLIENTS served at
+    // most once first. The priority clients go first for at most
+    // PRIORITY_LIMIT cycles and then take one round-robin turn each, so no
+    // client waits more than PRIORITY_LIMIT + Clients - 1 cycles.
+    assign waiting = client_valid[client] && !client_ready[client];
+
+    for (genvar other = 0; other < Clients; other++) begin : g_other
+      assign same_bank[other] = client_entry[other][BankWidth-1:0] ==
+          client_entry[client][BankWidth-1:0];
+    end
+
+    assign passed = accept & same_bank & ~(Clients'(1) << client);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        wait_q <= '0;
-      end else if (client_valid[client] && !client_ready[client]) begin
-        wait_q <= wait_q + 1'b1;
+        wait_q          <= '0;
+        passed_q        <= '0;
+        priority_pass_q <= '0;
+      end else if (waiting) begin
+        wait_q          <= wait_q + 1'b1;
+        passed_q        <= passed_q | passed;
+        priority_pass_q <= priority_pass_q + PassWidth'((passed & PRIORITY_CLIENTS) != '0);
       end else begin
-        wait_q <= '0;
+        wait_q          <= '0;
+        passed_q        <= '0;
+        priority_pass_q <= '0;
       end
     end
 
     a_wait_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) wait_q < WaitWidth'(Clients))
+    assert property (@(posedge clk) disable iff (!rst_n) wait_q <= WaitWidth'(WaitBound))
     else $error("ak_line_buffer: client %0d starved", client);
+
+    a_round_robin :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waiting |-> (passed & passed_q & ~PRIORITY_CLIENTS) == '0)
+    else $error("ak_line_buffer: client %0d passed twice by another client", client);
+
+    a_priority_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) priority_pass_q <= PassWidth'(PriorityPassBound))
+    else
+      $error("ak_line_buffer: priority clients went first too often ahead of client %0d", client);
   end
 
   for (genvar client = 0; client < WR_CLIENTS; client++) begin : g_write_client
