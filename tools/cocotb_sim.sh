@@ -24,6 +24,10 @@ export GPI_USERS="${libpython};${entry_point}"
 # COMMAND LINE
 arguments=(sim -f "$SIM_FILELIST" --top "$SIM_TOPLEVEL" --seed "$SIM_SEED"
   --timescale 1ns/1ps -vpi "$vpi_library")
+# Registers of the design start from values drawn from the seed, not from X.
+if [[ -n "${SIM_RANDOM_START:-}" ]]; then
+  arguments+=(--two-state="random:$SIM_SEED" --two-state-module "$SIM_RANDOM_START")
+fi
 for define in ${SIM_DEFINES:-}; do
   arguments+=(-D "$define")
 done
