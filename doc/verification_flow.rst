@@ -71,6 +71,11 @@ The seed is given to cocotb (``COCOTB_RANDOM_SEED``) and to the simulator. A
 failing module is run again with the same ``SEED`` and the module named in
 ``TESTS``.
 
+Top-level jobs start every register of the design from a value drawn from the
+seed instead of X, so the tests see the state that real flops have before
+their first reset edge. A unit job can ask for the same with ``random_start``,
+naming the module whose instances start that way.
+
 The Verilator backend builds each design once, in
 ``build/test/verilator/builds/``, and shares the build between every job with
 the same files, top, parameters and defines. The build has its own time-out of

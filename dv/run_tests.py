@@ -28,7 +28,7 @@ BUILD_TOPLEVELS = {
 }
 DEFAULT_TIMEOUT = 300
 JOB_FIELDS = {"module", "toplevel", "build", "files", "name", "parameters",
-              "defines", "timeout"}
+              "defines", "timeout", "random_start"}
 
 BUILD_LOCKS = {}
 LOCKS_GUARD = threading.Lock()
@@ -48,6 +48,7 @@ class Job:
     parameters: dict = field(default_factory=dict)
     defines: dict = field(default_factory=dict)
     timeout: int = DEFAULT_TIMEOUT
+    random_start: str = ""
 
 
 @dataclass
@@ -106,7 +107,10 @@ def load_jobs(table_path):
                         filelists=filelists, module_dir=module_dir,
                         parameters=entry.get("parameters", {}),
                         defines=entry.get("defines", {}),
-                        timeout=int(entry.get("timeout", DEFAULT_TIMEOUT))))
+                        timeout=int(entry.get("timeout", DEFAULT_TIMEOUT)),
+                        random_start=entry.get(
+                            "random_start",
+                            toplevel if "build" in entry else "")))
 
     labels = [(job.module, job.label) for job in jobs]
     if len(labels) != len(set(labels)):
@@ -257,6 +261,7 @@ def cocotb_environment(job, arguments, workdir, results_file, test):
                                 for key, value in job.defines.items()),
         "SIM_PARAMETERS": " ".join(f"{key}={value}"
                                    for key, value in job.parameters.items()),
+        "SIM_RANDOM_START": job.random_start,
     })
     if test:
         environment["COCOTB_TEST_FILTER"] = f"^{job.module}\\.{test}$"
