@@ -84,10 +84,10 @@ module ak_host_egress_chk
   end
 
   // RESET
+  // The check starts one reset edge into reset, because the flops hold their
+  // start-up values until that edge.
   a_quiet_in_reset :
-  assert property (@(posedge clk) $past(
-      !rst_n
-  ) && !rst_n |-> !ndr_valid && !drs_valid && !bisnp_valid && !lbuf_req_valid)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !ndr_valid && !drs_valid && !bisnp_valid && !lbuf_req_valid)
   else $error("ak_host_egress: output valid in reset");
 
   // LINK HANDSHAKES

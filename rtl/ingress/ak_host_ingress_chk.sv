@@ -75,10 +75,10 @@ module ak_host_ingress_chk
   end
 
   // RESET
+  // The check starts one reset edge into reset, because the flops hold their
+  // start-up values until that edge.
   a_quiet_in_reset :
-  assert property (@(posedge clk) $past(
-      !rst_n
-  ) && !rst_n |-> !req_ready && !rwd_ready && !birsp_ready && !req_credit && !rwd_credit &&
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !req_ready && !rwd_ready && !birsp_ready && !req_credit && !rwd_credit &&
       !birsp_credit && !alloc_valid && !rsp_valid && !log_valid && !lbuf_valid && !opbuf_valid)
   else $error("ak_host_ingress: output active in reset");
 
