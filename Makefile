@@ -26,7 +26,7 @@ else
 RUNNER_BACKEND := --backend hook --sim-hook $(SIM_HOOK)
 endif
 
-.PHONY: all lint elab test unit-sv model clean lint-waivers
+.PHONY: all lint elab test unit-sv mutants model clean lint-waivers
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
@@ -83,6 +83,14 @@ test:
 # SYSTEMVERILOG UNIT BENCHES
 unit-sv:
 	SIM_SV=$(SV_SIM_HOOK) SIM_SEED=$(SEED) bash dv/unit/common/run.sh
+
+# MUTANTS
+# Units whose own tests pass have their rows of the mutant table run in CI.
+MUTANT_UNITS ?= amo mem buffer regs
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants $(RUNNER_BACKEND) \
+	  --seed $(SEED) --jobs $(JOBS) --units "$(MUTANT_UNITS)"
 
 # PROTOCOL MODEL
 model:
