@@ -145,13 +145,35 @@ module ak_tracker
     end
   end
 
-  // Lane 1 leaves one more entry free than lane 0 so that a pair of
-  // allocations in one cycle never dips into the internal reserve.
+  // When a single entry is left above the internal reserve and both lanes
+  // want it, the lane that was not served last takes it. Otherwise lane 0
+  // would win every such entry and starve lane 1 while the tracker is full.
+  logic [NumLanes-1:0] lane_allowed;
+  logic                one_left;
+  logic                none_left;
+  logic                turn_q;  // lane that wins the last entry
+
+  assign none_left = free_count <= CountWidth'(cfg.internal_reserve);
+  assign one_left  = free_count == CountWidth'(cfg.internal_reserve) + 1'b1;
+
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      alloc_ready[lane] = init_done_q && offer_valid[lane] &&
-          (lane_count_q[lane] < cfg.quota_max[lane]) &&
-          (free_count > cfg.internal_reserve + CountWidth'(lane));
+      lane_allowed[lane] = init_done_q && offer_valid[lane] &&
+          (lane_count_q[lane] < cfg.quota_max[lane]) && !none_left;
+    end
+    alloc_ready = lane_allowed;
+    if (one_left && (&(lane_allowed & alloc_valid))) begin
+      alloc_ready[!turn_q] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn_q <= 1'b0;
+    end else if (alloc_fire == 2'b01) begin
+      turn_q <= 1'b1;
+    end else if (alloc_fire == 2'b10) begin
+      turn_q <= 1'b0;
     end
   end
 

@@ -14,6 +14,8 @@ bind ak_tracker ak_tracker_chk #(
     .free_count      (free_count),
     .entry_valid     (entry_valid),
     .entry_head      (entry_head),
+    .entry_next_valid(entry_next_valid),
+    .entry_next      (entry_next),
     .cam_match       (u_cam.match_q),
     .cam_stage_valid (u_cam.stage_valid_q),
     .link_valid      (link_valid),

@@ -24,6 +24,8 @@ module ak_tracker_chk
     // ENTRIES AND CHAINS
     input logic [      TRACKERS-1:0]                 entry_valid,
     input logic [      TRACKERS-1:0]                 entry_head,
+    input logic [      TRACKERS-1:0]                 entry_next_valid,
+    input logic [      TRACKERS-1:0][EntryWidth-1:0] entry_next,
     input logic [      NumLanes-1:0][  TRACKERS-1:0] cam_match,
     input logic [      NumLanes-1:0]                 cam_stage_valid,
     input logic [      NumLanes-1:0]                 link_valid,
@@ -89,6 +91,48 @@ module ak_tracker_chk
     end
   end
 
+  // RESERVE
+  // Allocations of one cycle together never dip into the internal reserve.
+  reserve_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_valid & alloc_ready) != '0 |->
+      free_count >= cfg.internal_reserve + CountWidth'(alloc_valid[0] && alloc_ready[0])
+      + CountWidth'(alloc_valid[1] && alloc_ready[1]));
+
+  // LANE FAIRNESS
+  // A lane that could take an entry but sees the other lane take it instead
+  // wins the next such contest.
+  logic [NumLanes-1:0] passed_over;
+  logic [NumLanes-1:0] passed_over_q;
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      passed_over[lane] = alloc_valid[lane] && !alloc_ready[lane] && offer_valid[lane] &&
+          lane_count[lane] < cfg.quota_max[lane] && free_count > cfg.internal_reserve &&
+          alloc_valid[1-lane] && alloc_ready[1-lane];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      passed_over_q <= '0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (alloc_valid[lane] && alloc_ready[lane]) begin
+          passed_over_q[lane] <= 1'b0;
+        end else if (passed_over[lane]) begin
+          passed_over_q[lane] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_fair
+    lanes_alternate :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        passed_over[lane] |-> !passed_over_q[lane]);
+  end
+
   // LANE PROTOCOL
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     lane_holds_request :
@@ -105,11 +149,6 @@ module ak_tracker_chk
     quota_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
         alloc_valid[lane] && alloc_ready[lane] |-> lane_count[lane] < cfg.quota_max[lane]);
-
-    reserve_kept :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        alloc_valid[lane] && alloc_ready[lane] |->
-        free_count > cfg.internal_reserve + CountWidth'(lane));
 
     host_operations_only :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -150,6 +189,26 @@ module ak_tracker_chk
     end
   end
 
+  // Successor of each retiring entry, one cycle later
+  logic [NumRetirePorts-1:0]                 wake_due_q;
+  logic [NumRetirePorts-1:0][EntryWidth-1:0] wake_expected_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_due_q <= '0;
+    end else begin
+      for (int port = 0; port < NumRetirePorts; port++) begin
+        wake_due_q[port] <= retire_valid[port] && entry_next_valid[IndexWidth'(retire_entry[port])];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NumRetirePorts; port++) begin
+      wake_expected_q[port] <= entry_next[IndexWidth'(retire_entry[port])];
+    end
+  end
+
   for (genvar port = 0; port < NumRetirePorts; port++) begin : g_retire
     // The cascade retires an entry in the cycle it is woken.
     retire_only_head :
@@ -158,6 +217,13 @@ module ak_tracker_chk
         entry_valid[IndexWidth'(retire_entry[port])] &&
         (entry_head[IndexWidth'(retire_entry[port])] ||
          (port == CascadePort && retire_woken[port])));
+
+    // A wake names the successor of the entry that retired on the same port
+    // one cycle earlier, so a cascade retirement always follows its predecessor.
+    wake_after_retire :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wake_valid[port] == wake_due_q[port] &&
+        (!wake_valid[port] || wake_entry[port] == wake_expected_q[port]));
 
     wake_only_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)
