@@ -21,6 +21,10 @@ from .scoreboard import BOUND_CHECK_PERIOD, Scoreboard
 from .signals import bit, value_of
 
 MAX_ERRORS_SHOWN = 30
+# A tag owed for this long with no response at all means the block has hung.
+# The longest memory stall a test applies is far shorter.
+PROGRESS_CHECK_CYCLES = 1_024
+PROGRESS_LIMIT_CYCLES = 50_000
 
 # Windows the tests use: private windows of 64 MB and a shared one of 16 MB.
 HOST_WINDOW_BASE = [0x100, 0x200]
@@ -81,6 +85,7 @@ class DcohEnv:
         cocotb.start_soon(Clock(self.dut.clk, spec.CLOCK_PERIOD_PS, unit="ps").start())
         cocotb.start_soon(self._cycle_loop())
         cocotb.start_soon(self._watchdog())
+        cocotb.start_soon(self._progress_watchdog())
         await self.reset(check=check_reset)
         await self.wait_init_done()
         if windows:
@@ -187,6 +192,23 @@ class DcohEnv:
         self.error(f"watchdog: test still running after {self.watchdog_cycles} cycles")
         raise AssertionError("watchdog expired")
 
+    async def _progress_watchdog(self):
+        """Ends the test when tags are owed and no response has come for a long time."""
+        last_count = self.scoreboard.responses_seen
+        quiet = 0
+        while True:
+            await ClockCycles(self.dut.clk, PROGRESS_CHECK_CYCLES)
+            count = self.scoreboard.responses_seen
+            if count != last_count or self.in_reset or not self.scoreboard.pending:
+                quiet = 0
+            else:
+                quiet += PROGRESS_CHECK_CYCLES
+            last_count = count
+            if quiet >= PROGRESS_LIMIT_CYCLES:
+                self.error(f"watchdog: {len(self.scoreboard.pending)} tags owed and no "
+                           f"response for {quiet} cycles")
+                raise AssertionError("progress watchdog expired")
+
     # CALLBACKS
     def on_request_accepted(self, host, req, cycle):
         self.scoreboard.accept(host, req, cycle)
@@ -212,6 +234,9 @@ class DcohEnv:
     def on_memory_write(self, line, data, poison):
         for agent in self.host:
             agent.check_device_write(line)
+
+    def on_memory_write_response(self, line):
+        self.model.write_response(line)
 
     # STIMULUS
     def send(self, req):

@@ -233,6 +233,7 @@ class MemoryChannel:
                 # The write becomes visible when its B starts, so a read issued
                 # before the B arrives returns the old line.
                 self.store.write(line, data, poison)
+                self.env.on_memory_write_response(line)
                 self.b_busy = ident
                 port.drive("bid", ident)
                 port.drive("bresp", resp)

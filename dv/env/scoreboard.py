@@ -12,6 +12,7 @@ class Scoreboard:
         self.env = env
         self.model = env.model
         self.pending = {}  # (host, tag) -> Request that owes a response
+        self.responses_seen = 0
         self.dropped = []
         self.responses = 0
         self.bound_extra = 0
@@ -51,6 +52,7 @@ class Scoreboard:
         coverage.sample_commit(req)
 
     def response(self, host, channel, fields, cycle):
+        self.responses_seen += 1
         tag = fields["tag"]
         if tag is None:
             self.env.error(f"h{host} {channel}: response with X tag")
@@ -133,7 +135,9 @@ class Scoreboard:
         self.seen_log.append(entry)
 
     def check_log(self):
-        expected = list(self.model.expected_log)
+        # Required entries are matched first, so that an optional entry with
+        # the same fields never takes the place of a required one.
+        expected = sorted(self.model.expected_log, key=lambda want: want.optional)
         unmatched = []
         for entry in self.seen_log:
             match = next(
@@ -152,7 +156,8 @@ class Scoreboard:
         for entry in unmatched:
             self.env.error(f"unexpected error log entry {entry}")
         for want in expected:
-            self.env.error(f"error log is missing {want}")
+            if not want.optional:
+                self.env.error(f"error log is missing {want}")
         self.model.expected_log.clear()
         self.seen_log.clear()
 
