@@ -1,0 +1,37 @@
+// Binds the tracker properties to every request tracker.
+bind ak_tracker ak_tracker_props #(
+    .TRACKERS(TRACKERS)
+) u_tracker_props (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .alloc_valid     ({alloc1.valid, alloc0.valid}),
+    .alloc_ready     ({alloc1.ready, alloc0.ready}),
+    .alloc_entry     ({alloc1.entry, alloc0.entry}),
+    .alloc_req       ({alloc1.req, alloc0.req}),
+    .fill_valid      ({alloc1.fill_valid, alloc0.fill_valid}),
+    .fill_entry      ({alloc1.fill_entry, alloc0.fill_entry}),
+    .read_valid      ({rd_cmd1.valid, rd_cmd0.valid}),
+    .read_ready      ({rd_cmd1.ready, rd_cmd0.ready}),
+    .read_entry      ({rd_cmd1.entry, rd_cmd0.entry}),
+    .read_line       ({rd_cmd1.line, rd_cmd0.line}),
+    .write_valid     ({wr_cmd1.valid, wr_cmd0.valid}),
+    .write_ready     ({wr_cmd1.ready, wr_cmd0.ready}),
+    .write_entry     ({wr_cmd1.entry, wr_cmd0.entry}),
+    .write_line      ({wr_cmd1.line, wr_cmd0.line}),
+    .write_poison    ({wr_cmd1.poison, wr_cmd0.poison}),
+    .read_done_valid ({cpl1.rd_valid, cpl0.rd_valid}),
+    .read_done_entry ({cpl1.rd_entry, cpl0.rd_entry}),
+    .read_done_poison({cpl1.rd_poison, cpl0.rd_poison}),
+    .read_done_error ({cpl1.rd_error, cpl0.rd_error}),
+    .write_done_valid({cpl1.wr_valid, cpl0.wr_valid}),
+    .write_done_entry({cpl1.wr_entry, cpl0.wr_entry}),
+    .amo_valid       (amo.issue_valid),
+    .amo_ready       (amo.issue_ready),
+    .amo_issue       (amo.issue),
+    .amo_done_valid  (amo.done_valid),
+    .amo_done        (amo.done),
+    .response_valid  ({rsp1.valid, rsp0.valid}),
+    .response_ready  ({rsp1.ready, rsp0.ready}),
+    .response        ({rsp1.rsp, rsp0.rsp}),
+    .idle            (idle)
+);

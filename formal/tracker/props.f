@@ -1,0 +1,3 @@
+formal/tracker/ak_tracker_shadow.sv
+formal/tracker/ak_tracker_props.sv
+formal/tracker/ak_tracker_props_bind.sv
