@@ -16,6 +16,7 @@ MACRO_MODELS = $(sort $(wildcard rtl/macros/*.sv))
 VERILATOR_WAIVERS := rtl/lint_waivers.vlt
 SLANG_WAIVERS := rtl/lint_waivers.slang
 MODEL_SCRIPT := formal/protocol/run.sh
+FORMAL_SCRIPT := formal/run.sh
 
 include $(TOOLS_DIR)/tools.mk
 include $(TOOLS_DIR)/synth.mk
@@ -26,7 +27,7 @@ else
 RUNNER_BACKEND := --backend hook --sim-hook $(SIM_HOOK)
 endif
 
-.PHONY: all lint elab test unit-sv mutants model clean lint-waivers
+.PHONY: all lint elab test unit-sv mutants model formal clean lint-waivers
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
@@ -95,7 +96,12 @@ mutants:
 # PROTOCOL MODEL
 model:
 	@test -f $(MODEL_SCRIPT) || { echo "model: $(MODEL_SCRIPT) is missing"; exit 1; }
-	BUILD_DIR=$(BUILD_DIR)/model bash $(MODEL_SCRIPT)
+	MODEL_BUILD_DIR=$(BUILD_DIR)/model bash $(MODEL_SCRIPT)
+
+# FORMAL PROOFS
+formal:
+	@test -f $(FORMAL_SCRIPT) || { echo "formal: $(FORMAL_SCRIPT) is missing"; exit 1; }
+	BUILD_DIR=$(BUILD_DIR)/formal bash $(FORMAL_SCRIPT)
 
 clean:
 	rm -rf $(BUILD_DIR)
