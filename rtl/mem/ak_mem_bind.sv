@@ -78,5 +78,6 @@ bind ak_mem_channel ak_mem_channel_chk #(
     .write_head_valid (write_head_valid),
     .write_pop        (b_valid_q),
     .slot_read_pending(slot_read_pending_q),
-    .w_push_ready     (w_push_ready)
+    .w_push_ready     (w_push_ready),
+    .aw_ahead         (aw_ahead_q)
 );

@@ -74,7 +74,8 @@ module ak_mem_channel_chk
     input logic write_head_valid,
     input logic write_pop,
     input logic slot_read_pending,
-    input logic w_push_ready
+    input logic w_push_ready,
+    input logic [EntryWidth:0] aw_ahead
 );
 
   localparam int unsigned CountWidth = EntryWidth + 2;
@@ -296,5 +297,14 @@ module ak_mem_channel_chk
   a_w_room :
   assert property (@(posedge clk) disable iff (!rst_n) slot_read_pending |-> w_push_ready)
   else $error("ak_mem_channel: slot read data arrived with the W queue full");
+
+  // AW AHEAD OF W
+  // At most the queued write commands and the W beats in flight can have
+  // their AW out, which keeps the ahead count far inside its width.
+  localparam int unsigned AheadLimit = 10;
+
+  a_aw_ahead_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_ahead <= (EntryWidth + 1)'(AheadLimit))
+  else $error("ak_mem_channel: more than %0d AW bursts ahead of their W", AheadLimit);
 
 endmodule
