@@ -311,6 +311,8 @@ and every other data bit 0.
 - If the line read from memory is poisoned (or the read returned an error),
   nothing is executed or written and the DRS has ``poison`` = 1 and data 0.
   Every same-line atomic that takes the line from this one behaves the same.
+  An atomic allocated after the DRS of the same-line atomic ahead of it has
+  left reads memory itself.
 - A failing ``CAS`` writes nothing to memory.
 
 Windows and translation
@@ -375,8 +377,11 @@ monitor.
   response carries the value of that serial execution.
 - A read allocated after a write of the same line returns the written data,
   even when the write already sent its ``CMP`` and its memory write response
-  is still outstanding. An entry stays in the line's chain until its own
-  memory write response has returned and its predecessor has retired.
+  is still outstanding. An entry that has enqueued its response stays in the
+  line CAM until its own memory write response has returned and every entry
+  ahead of it in the chain has left. A successor that did not get the full
+  line from its predecessor reads memory only after that predecessor's write
+  response.
 - Messages on one channel of one host are allocated in their channel order.
   Between the Req and RwD channels of one host the order is free, because
   each has its own FIFO. A host that needs a read to follow its write of the
@@ -438,7 +443,8 @@ The snoop filter, the back-invalidate engine and the bias unit are not built
 yet. Until they are, no host holds any line, no BISnp is ever sent, and every
 BIRsp is logged as an unknown snoop tag and dropped (its credit is returned).
 The rules below are the planned behaviour, and the tests that need them come
-with those units.
+with those units. The protocol models check them at a small size (see
+Protocol models).
 
 Filter and grants
 ~~~~~~~~~~~~~~~~~
@@ -446,8 +452,7 @@ Filter and grants
 The filter is inclusive of every line a host may cache. ``RD_S`` grants
 ``GrantS`` and ``RD_E`` grants ``GrantE``, and a host holding ``GrantE`` may
 modify the line silently. A host writes back a modified line with
-``WR_EVICT`` and drops a clean line with ``EVICT``, and both are answered
-``CMP``.
+``WR_EVICT`` and drops a clean line with ``EVICT`` (see Writebacks).
 
 .. csv-table::
    :header: "Request", "Snooped before the request takes effect"
@@ -462,50 +467,85 @@ The device never modifies a line while a host may write it. The host model
 flags any memory write to a line that precedes the response to a snoop of
 that line.
 
+A poisoned DRS always grants ``GrantI``. A host that sent ``RD_E`` while
+holding the line in S drops its S copy when that DRS arrives.
+
+Filter passes and victims
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Allocation into a full set picks a pseudo-LRU victim among the ways that
+  the requester's partition allows and that the busy-way mask leaves free.
+  The mask covers every entry that has made its pass and still holds a way.
+- The victim's line is then searched in the line CAM, which covers the
+  entries still waiting for their pass. Any hit refuses the victim, and with
+  it the pass, which is tried again later.
+- The victim's holders move into an internal eviction entry. It is allocated
+  and linked into the chain of the victim's line in the same step as that
+  CAM search, ahead of any request to the line allocated in the same cycle.
+  A request to the victim's line therefore always waits behind the recall.
+
 Snoop protocol
 ~~~~~~~~~~~~~~
 
 - ``INV`` carries the host address of the line in the host's own window. It
-  always invalidates. The host answers ``RspI`` or, if it held the line
-  modified, ``RspIDirty`` with the line.
+  always invalidates. The host answers ``RspI`` or ``RspIDirty`` (see Host
+  obligations).
 - Snoop tags are 8 bits, and up to 64 snoops are outstanding. In the 2H build
-  each target host can hold at most 32 of them.
+  each target host can hold at most 32 of them. A response is matched by its
+  host and its tag.
 - Snoop after response: a BISnp to host h leaves only after every NDR and DRS
-  to h that egress accepted before it has been sent. The host therefore
-  answers a snoop from its cache state at once and never waits on its own
-  requests.
-- ``WR_EVICT`` and ``EVICT`` use a writeback queue of their own in ingress and a
-  tracker reserve outside the quota, so they never wait behind requests. A
-  BIRsp is processed only after every ``WR_EVICT`` and ``EVICT`` the host sent
-  before it has been merged or allocated.
-- Dirty data from a snoop response or from a merged writeback marks the
-  owning entry's data slot dirty, and wins over memory data in whichever order
-  they arrive. A dirty slot is written to memory before its owner retires,
-  even if the owner's own operation writes nothing (a failing ``CAS``, a
-  poisoned operand, an ``RD``), unless a same-line successor takes over the
-  line and the mark.
-- A ``WR_EVICT`` from host h that finds its line's chain head waiting for, or
-  about to send, a snoop to h, or waiting for its filter pass (also when that
-  pass was refused by a locked set), and not yet holding final data, is merged
-  into that head as dirty data and answered ``CMP`` at once. Otherwise it is
-  allocated and chains like a write.
-- An ``EVICT`` that finds its line's chain head without final data is answered
-  ``CMP`` at once and takes no tracker entry.
-- Every ``WR_EVICT`` is checked against the filter. Unless the host is the
-  exclusive holder, or a live ``INV`` or ``INV_SET`` to that host covers the
-  line, its data is discarded, it is answered ``CMP`` and it is logged
-  (``ElogStaleWriteback``). This covers a host that went silent and timed out.
+  to h that was enqueued in egress before it has been sent. A host that takes
+  a snoop has therefore already received every response ordered before it.
+- Dirty data merged into an entry's data slot, from a snoop response or a
+  writeback, marks the slot dirty and wins over memory data in whichever
+  order the two arrive. A dirty slot is written to memory before its owner
+  leaves the tracker, whatever the owner did (a failing ``CAS``, a poisoned
+  operand, an ``RD``, an ``RD_S`` or ``RD_E`` grant), unless a same-line
+  successor takes over the line and the mark. Internal entries always write
+  it.
+
+Writebacks
+~~~~~~~~~~
+
+- ``WR_EVICT`` and ``EVICT`` use a writeback queue of their own in ingress and
+  are exempt from page locks. When they need a tracker entry they take it
+  from the host's writeback reserve, never from the quota or the general
+  pool, so they never wait behind requests.
+- A BIRsp from host h is processed only after every writeback that h sent
+  before it has been merged, discarded, completed or allocated.
+- Every ``WR_EVICT`` from h is checked before it can merge. Its data is
+  discarded, it is answered ``CMP`` and it is logged (``ElogStaleWriteback``)
+  when h has a quarantined snoop tag for the line, or when h is neither the
+  exclusive holder in the filter nor the target of a live ``INV`` for the line
+  or a live ``INV_SET`` for its set. This catches a host whose snoop timed out.
+- A ``WR_EVICT`` that passes the check looks at its line's active entry, which
+  is the oldest chain entry that has not yet enqueued its response. When that
+  entry waits for its filter pass (also after a refusal by a locked set), or
+  has a snoop to h still to send or outstanding, the writeback is merged into
+  its data slot as dirty data and answered ``CMP`` at once. Otherwise it takes
+  an entry and chains like a write.
+- An ``EVICT`` that finds an active entry on its line is answered ``CMP`` at
+  once and takes no tracker entry. The host's presence bit is left for the
+  next pass to clear.
 
 Timeouts and quarantine
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-- Each snoop times out ``SNOOP_TIMEOUT`` cycles after egress accepted it. On
-  timeout the owning entry gets poison, the line is written to memory with
-  the poison flag, the host is dropped from the filter, the tag is
-  quarantined and the timeout is logged. ``IRQ_STATUS.SNOOP_TIMEOUT`` is set.
-- A late response to a quarantined tag is discarded, logged and frees the
-  tag. A quarantined tag that is never answered is freed after ``QUARANTINE``
-  further timeouts.
+- A snoop times out ``SNOOP_TIMEOUT`` cycles after egress accepted it, and
+  only while it is unanswered. Its timer stops at the BIRsp handshake, so a
+  response held behind the host's writebacks never times out.
+- When an ``INV`` times out, the owning entry gets poison and the line is
+  written to memory with the poison flag. This happens even if the silent host
+  held the line clean, because the block cannot know. The host is dropped from
+  the filter, the tag is quarantined, the timeout is logged and
+  ``IRQ_STATUS.SNOOP_TIMEOUT`` is set.
+- A late response to a quarantined tag frees the tag, and is discarded and
+  logged.
+- A quarantined tag that is never answered is released after ``QUARANTINE``
+  further timeouts. While its host is not contained, a released tag is never
+  used again for a snoop to that host. A late response then finds no snoop
+  with its tag and is dropped as an unknown tag, and never completes a newer
+  snoop. The tag is free for snoops to the other host at once.
 - A response with an unknown tag, a reserved state, dirty data from a host
   that the filter records as a sharer only, or data for ``INV_SET`` is logged
   and dropped. The snoop stays outstanding until a well-formed response or its
@@ -514,13 +554,39 @@ Timeouts and quarantine
 Set invalidation
 ~~~~~~~~~~~~~~~~
 
-A double-bit error in a filter set locks the set, waits until no tracker entry
-holds a way of the set, and then sends ``INV_SET`` to every host. Its address
-carries the set index in bits 6 and up (the filter's set bits) and zeros
-elsewhere. The host writes back and drops every line it holds whose address
-has that set index, then answers ``RspI``. When every host answered or timed
-out, the set is rewritten empty and unlocked. A ``WR_EVICT`` to a set under
-invalidation skips its filter pass and only writes memory.
+A double-bit error in a filter set locks the set against passes. The set
+invalidation then waits until no tracker entry is between its filter
+decision for the set and its response, which is to say no entry holds a way
+of the set. Every grant decided for the set thus reaches its host ahead of
+the ``INV_SET``, which is then sent to every host. Its address carries the
+set index in bits 6 and up (the filter's set bits) and zeros elsewhere. When
+every host has answered or timed out, the set is rewritten empty and
+unlocked. A ``WR_EVICT`` to a set under invalidation skips its filter pass
+and only writes memory.
+
+A timed-out ``INV_SET`` poisons nothing, because the block cannot tell which
+lines of the set the host held. The host is dropped from every way of the
+set, and the tag is quarantined and the timeout logged as for ``INV``. While
+that tag is quarantined it counts as a quarantined tag for every line of the
+set in the ``WR_EVICT`` check.
+
+Host obligations
+~~~~~~~~~~~~~~~~
+
+The block relies on the host side of the link to keep these rules, and the
+testbench's host agent keeps them.
+
+- A host has at most one request or writeback per line in flight. It sends
+  no request for a line while its own ``WR_EVICT`` or ``EVICT`` of that line
+  waits for ``CMP``, and it evicts no line while it has a request to that line
+  outstanding. Without this, an upgrade ``RD_E`` can cross the host's own
+  ``EVICT`` and leave the host exclusive with no presence in the filter.
+- A host answers ``INV`` from its cache state at once, with ``RspIDirty`` and
+  the line if it holds the line modified and with ``RspI`` otherwise (also
+  when it holds nothing). It never waits on its own requests.
+- A host answers ``INV_SET`` after it has sent ``WR_EVICT`` for every modified
+  line of the set. Clean lines of the set are dropped silently. The answer is
+  ``RspI`` and carries no data.
 
 Bias
 ----
@@ -545,11 +611,17 @@ host-biased (0) or device-biased (1).
   the same page other than ``WR_EVICT`` and ``EVICT``, waits unlinked on the
   fill buffer in allocation order. When the bias is known, they are linked in
   that order or moved to the page lock.
-- A page is locked from the start of a flip, or from the moment an ``RD_S`` or
-  ``RD_E`` finds it device-biased. Requests that meet a locked page (except
-  ``WR_EVICT`` and ``EVICT``) wait unlinked in allocation order and are linked
-  in that order at unlock. The page stays locked to new requests until its
-  last waiter has been linked.
+- A page is locked from the start of a host-to-device flip, or from the moment
+  a device-to-host flip becomes necessary, which is when an ``RD_S`` or
+  ``RD_E`` finds the page device-biased. The lock is taken before that request
+  is linked, and the request becomes the first waiter.
+- A request that meets a locked page (host writebacks excepted, see
+  Writebacks) gets a tracker entry but is not linked into a line chain. It
+  waits in allocation order in the lock table, and the waiters are linked in
+  that order after unlock.
+- The page stays locked to new arrivals until its last waiter has been linked.
+  A waiter that needs a new flip when its turn comes locks the page again and
+  keeps every later waiter behind it.
 - Atomics already linked on other lines of a flipping page finish under the
   old bias.
 
@@ -758,7 +830,8 @@ another tag.
    "memory write ``SLVERR`` or ``DECERR``", "response unchanged, line content not defined", "``ElogMemWriteErr``"
    "BIRsp while no snoop is outstanding, or with an unknown tag", "dropped", "``ElogSnoopTag``"
    "BIRsp with a reserved state or unexpected data (planned)", "dropped", "``ElogSnoopState``"
-   "snoop never answered (planned)", "line poisoned, owner gets poison, tag quarantined", "``ElogSnoopTimeout``"
+   "``INV`` never answered (planned)", "line poisoned, owner gets poison, tag quarantined", "``ElogSnoopTimeout``"
+   "``INV_SET`` never answered (planned)", "host dropped from the set, nothing poisoned, tag quarantined", "``ElogSnoopTimeout``"
    "late snoop response (planned)", "discarded, tag freed", "``ElogSnoopLate``"
    "uncorrectable filter tag error (planned)", "set invalidation", "``ElogFilterEcc``"
    "stale ``WR_EVICT`` (planned)", "data discarded, ``CMP``", "``ElogStaleWriteback``"
@@ -781,6 +854,8 @@ no partial reset. While ``rst_n`` is low:
 Every control flop is reset, and data RAMs are not initialized. Memory keeps
 its contents across a reset. Responses to tags in flight at the reset are
 never sent, and lines with a write in flight at the reset hold undefined data.
+A write is in flight until its memory write response has returned, which for
+an atomic can be after its DRS was sent.
 
 After reset the tracker loads its free list and the filter and bias cache
 clear themselves. ``STATUS.INIT_DONE`` rises within 1,024 cycles of the end of

@@ -61,6 +61,7 @@ class LogEntry:
     source: int
     tag: int
     addr: int
+    optional: bool = False  # the block may or may not log it
 
 
 class DcohModel:
@@ -74,9 +75,11 @@ class DcohModel:
         self.contain_mask = 0
         self.memory = {}  # line -> [data, poison]
         self.undefined = set()
+        self.unwritten = {}  # line -> memory writes without a write response yet
         self.in_flight = [dict(), dict()]  # per host: tag -> Request
         self.awaiting_commit = {}  # (host, tag) -> Request
         self.line_outstanding = {}
+        self.line_last = {}  # line -> request committed last
         self.expected_log = []
         self.read_faults = {}  # line -> list of "poison", "slverr", "decerr"
         self.write_faults = {}  # line -> list of "slverr", "decerr"
@@ -93,6 +96,14 @@ class DcohModel:
         self.memory[line] = [data & spec.LINE_MASK, bool(poison)]
         self.undefined.discard(line)
 
+    def write_response(self, line):
+        """The memory took a write of the line, so a reset no longer loses it."""
+        left = self.unwritten.get(line, 0) - 1
+        if left > 0:
+            self.unwritten[line] = left
+        else:
+            self.unwritten.pop(line, None)
+
     def set_poison(self, line, poison=True):
         data, _ = self.read_line(line)
         self.memory[line] = [data, poison]
@@ -107,8 +118,8 @@ class DcohModel:
         return self.bias.get(dpa >> 12, 0)
 
     # LOG
-    def log(self, klass, source, tag, addr):
-        self.expected_log.append(LogEntry(klass, source, tag, addr))
+    def log(self, klass, source, tag, addr, optional=False):
+        self.expected_log.append(LogEntry(klass, source, tag, addr, optional))
         if self.contain_mask >> klass & 1 and source < 3:
             self.contained[source] = True
 
@@ -182,9 +193,25 @@ class DcohModel:
             req.expect = self._write(req)
         else:
             req.expect = self._atomic(req)
+        self.line_last[line] = req
         return req
 
-    def _memory_read(self, req):
+    def _may_forward_poison(self, req):
+        """The atomic may take a poisoned line from the atomic ahead of it.
+
+        Whether it does depends on timing, and a forwarded atomic makes no
+        memory read of its own, so its poison is logged only when it reads.
+        """
+        ahead = self.line_last.get(req.line)
+        return (
+            ahead is not None
+            and ahead.opcode == spec.OP_ATOMIC
+            and not ahead.poison
+            and ahead.expect.poison
+            and self.in_flight[ahead.host].get(ahead.tag) is ahead
+        )
+
+    def _memory_read(self, req, optional_log=False):
         """Data, poison and whether the data is known for a memory read."""
         line = req.line
         data, poison = self.read_line(line)
@@ -196,12 +223,13 @@ class DcohModel:
             self.log(klass, req.host, req.tag, line << 6)
             return data, True, known
         if poison and known:
-            self.log(spec.ELOG_MEM_POISON, req.host, req.tag, line << 6)
+            self.log(spec.ELOG_MEM_POISON, req.host, req.tag, line << 6, optional_log)
         return data, poison, known
 
     def _memory_write(self, req, data, poison):
         faults = self.write_faults.get(req.line)
         self.write_line(req.line, data, poison)
+        self.unwritten[req.line] = self.unwritten.get(req.line, 0) + 1
         if faults:
             faults.pop(0)
             self.log(spec.ELOG_MEM_WRITE_ERR, req.host, req.tag, req.line << 6)
@@ -227,7 +255,7 @@ class DcohModel:
     def _atomic(self, req):
         if req.poison:
             return Expect("ndr", opcode=spec.NDR_ERR, err_code=spec.ERR_POISON)
-        data, poison, known = self._memory_read(req)
+        data, poison, known = self._memory_read(req, self._may_forward_poison(req))
         if poison:
             return Expect("drs", data=0, data_known=known, poison=True, poison_known=known)
         operand, compare = operand_fields(req.data, req.amo_size)
@@ -258,7 +286,15 @@ class DcohModel:
 
     # RESET
     def reset(self):
-        """Reset in mid-traffic: in-flight requests vanish and their lines are lost."""
+        """Reset in mid-traffic: in-flight requests vanish and their lines are lost.
+
+        A line also becomes undefined when the memory has not yet answered one
+        of its writes, even if the response left already (an atomic answers
+        before its write).
+        """
+        self.undefined.update(self.unwritten)
+        self.unwritten.clear()
+        self.line_last.clear()
         for flight in self.in_flight:
             for req in flight.values():
                 if req.outcome == "alloc" and req.opcode != spec.OP_RD:
