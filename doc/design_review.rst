@@ -5,7 +5,9 @@ The plan was reviewed before any RTL was written, by readers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 only faults they could show. A second reading of the plan and the requirements
 added the cases S1 to S6. Every case below held for the plan as written and was
-fixed in the architecture. The last column names the test, model or run that
+fixed in the architecture. The protocol models then found M1, and showed that
+the S4 fix as first written was not enough (M2). Both held for the
+specification before the fixes named here were added to it. The last column names the test, model or run that
 covers the case, or says that none does yet.
 
 .. list-table::
@@ -28,7 +30,8 @@ covers the case, or says that none does yet.
        They wait in allocation order on a 4-entry lock table and are linked at
        unlock. A page is locked from the moment a device-to-host flip becomes
        necessary.
-     - Protocol model. No RTL test yet (bias unit not built).
+     - Message model (see Protocol models). No RTL test yet (bias unit not
+       built).
    * - R2
      - The tracker is full of atomics waiting on snoops to host 0. Host 0
        evicts a dirty line and then answers its snoops. The writeback finds no
@@ -38,7 +41,8 @@ covers the case, or says that none does yet.
      - Writebacks and clean evictions have their own ingress queue and a
        per-host tracker reserve outside the quota. A snoop response waits only
        for the writebacks sent before it.
-     - Protocol model. No RTL test yet (snoop engine not built).
+     - Pipeline model (see Protocol models). No RTL test yet (snoop engine not
+       built).
    * - R3
      - An atomic to line V waits before its filter pass. Another request
        allocates into the full set of V and evicts V, whose way is not busy.
@@ -47,7 +51,8 @@ covers the case, or says that none does yet.
      - High
      - The pass searches the chosen victim's line in the line CAM and refuses
        that victim on any hit.
-     - Protocol model. No RTL test yet (snoop filter not built).
+     - Pipeline model (see Protocol models). No RTL test yet (snoop filter not
+       built).
    * - R4
      - An accelerator CAS snoops a line that a host holds modified. The dirty
        line merges, the CAS fails and writes nothing, so memory stays stale
@@ -56,7 +61,8 @@ covers the case, or says that none does yet.
      - High
      - Merged dirty data marks the data slot dirty, and a dirty slot is
        written to memory before its owner retires.
-     - Protocol model. No RTL test yet (snoop engine not built).
+     - Message model (see Protocol models). No RTL test yet (snoop engine not
+       built).
    * - R5
      - ``RD_E`` to line A has passed the filter and its data is in flight. A
        double-bit error elsewhere in the set starts a set invalidation, and
@@ -65,14 +71,15 @@ covers the case, or says that none does yet.
      - High
      - After locking the set, the set invalidation waits until no tracker
        entry holds a way of the set before it sends ``INV_SET``.
-     - Protocol model. No RTL test yet (snoop filter not built).
+     - Message model (see Protocol models). No RTL test yet (snoop filter not
+       built).
    * - R6
      - A read and a write on one channel share an AXI ID. The memory returns
        B before R, which AXI allows, and a single list per ID routes each
        response to the wrong entry.
      - High
      - Separate read and write lists per ID.
-     - Not yet covered.
+     - ``test_ordering.test_b_ahead_of_r_on_shared_ids``
    * - R7
      - The only entry on line X hits in the CAM compare stage and retires in
        the same cycle. The new request links behind it in the next cycle and
@@ -81,7 +88,9 @@ covers the case, or says that none does yet.
      - The link stage checks its hit against entries that retired in
        between, and a retired entry number stays off the free list while a
        search in flight can still match it.
-     - Not yet covered.
+     - ``test_ordering.test_same_line_against_retirement``, the tracker unit
+       test ``retire_recheck`` and the bounded ``single_response`` proof to
+       depth 11 (see Formal checks of the request tracker).
    * - R8
      - Same-line atomics woken only after the predecessor's response issue
        four or five cycles apart, against the target of two.
@@ -89,7 +98,7 @@ covers the case, or says that none does yet.
      - A same-line atomic successor that is already linked issues two cycles
        after its predecessor and takes the line from the forwarding register
        and the merge bypass of the atomic unit.
-     - Not yet covered.
+     - ``test_throughput.test_same_line_atomic_rate``
    * - R9
      - Random-line atomics write one operand and read another every cycle
        from a single-port operand RAM, which caps them at 0.5 a cycle. DRS
@@ -97,7 +106,7 @@ covers the case, or says that none does yet.
      - High
      - The operand buffer is built from one-read one-write register files,
        and the old value goes from the atomic unit straight to egress.
-     - Not yet covered.
+     - ``test_throughput.test_random_line_atomic_rate``
    * - R10
      - With the filter pass in the fixed lane pipeline and every pass writing
        back, bank conflicts held each lane near 0.77 requests a cycle in the
@@ -122,7 +131,8 @@ covers the case, or says that none does yet.
      - An entry stays in the line CAM until its own write response has
        arrived and it has become chain head and retired. A later request to
        the line links behind it and reads memory only after that.
-     - Not yet covered.
+     - ``test_ordering.test_read_after_write_with_b_outstanding`` and the
+       pipeline model (see Protocol models).
    * - S2
      - Host 0 holds L dirty. An atomic to L waits for its filter pass after a
        double-bit error started ``INV_SET``. Host 0 sends ``WR_EVICT`` and
@@ -130,10 +140,11 @@ covers the case, or says that none does yet.
        atomic, which reads stale memory, and the writeback then overwrites
        the atomic's result.
      - High
-     - A dirty writeback merges into any chain head that still awaits its
-       filter pass, including one refused by a locked set, and its data wins
-       over memory data.
-     - Not yet covered (snoop filter not built).
+     - A dirty writeback merges into its line's active entry when that entry
+       still awaits its filter pass, including one refused by a locked set,
+       and its data wins over memory data.
+     - Message model (see Protocol models). No RTL test yet (snoop filter not
+       built).
    * - S3
      - An ``RD_S`` that misses the bias cache is linked and waits for its
        fill. A host-to-device flip of the same page then waits for the
@@ -142,7 +153,8 @@ covers the case, or says that none does yet.
      - A cacheable read that misses, and later non-writeback requests to its
        page, wait unlinked in allocation order on the fill buffer. Once the
        bias is known they are linked or moved to the page lock.
-     - Not yet covered (bias unit not built).
+     - Not yet covered (bias unit not built). The protocol models leave out the
+       bias cache and its fills.
    * - S4
      - After a snoop timeout drops host 0 from the filter, host 1 writes L
        and completes. Host 0 later evicts its stale copy with ``WR_EVICT`` and
@@ -151,7 +163,8 @@ covers the case, or says that none does yet.
      - Every ``WR_EVICT`` is checked against the filter. Its data is
        discarded and logged unless the host is the exclusive holder or a live
        snoop or ``INV_SET`` to it covers the line.
-     - Not yet covered (snoop filter not built).
+     - Message model (see Protocol models). No RTL test yet (snoop engine not
+       built).
    * - S5
      - At unlock, 40 lock waiters are linked over many cycles. A new write of
        the same line from the same host allocates meanwhile, becomes chain
@@ -159,13 +172,39 @@ covers the case, or says that none does yet.
      - High
      - The page stays locked to new requests until its last waiter has been
        linked.
-     - Not yet covered (bias unit not built).
+     - Pipeline model (see Protocol models). No RTL test yet (bias unit not
+       built).
    * - S6
      - Clean evictions that crossed snoops fill the writeback reserve behind
        their atomics. The next ``EVICT`` waits in ingress, every snoop
        response waits behind it, and the snoops time out and poison good
        lines.
      - High
-     - An ``EVICT`` that finds its line's chain head without final data
-       completes at once with ``CMP`` and takes no tracker entry.
-     - Not yet covered (snoop engine not built).
+     - An ``EVICT`` that finds an active entry on its line completes at once
+       with ``CMP`` and takes no tracker entry.
+     - Pipeline model (see Protocol models). No RTL test yet (snoop engine not
+       built).
+   * - M1
+     - Host 0 holds line A modified. Host 0's ``RD_S`` to line B of the same
+       set picks A as victim, and the CAM search finds nothing. Before the
+       pass writes the set and links the eviction entry, an ``RD_S`` to A from
+       host 1 allocates as a new chain head, and the eviction entry links
+       behind it. That read passes with no holder and returns stale memory
+       while host 0's dirty line waits for its recall.
+     - High
+     - The eviction entry is allocated and linked into the victim line's chain
+       in the same step as the victim's CAM search, ahead of any allocation to
+       that line in the same cycle.
+     - Pipeline model (see Protocol models). No RTL test yet (snoop filter not
+       built).
+   * - M2
+     - Host 0 holds A modified and sends ``WR_EVICT``. An ``RD_E`` to A from
+       host 1 snoops host 0, and a double-bit error on another pass to the
+       set starts a set invalidation. The snoop times out and host 1's request
+       completes. The S4 check accepts the orphan writeback because
+       ``INV_SET`` to host 0 is live, and it overwrites the line.
+     - High
+     - A ``WR_EVICT`` is also discarded while its host has a quarantined snoop
+       tag for the line.
+     - Message model (see Protocol models). No RTL test yet (snoop engine not
+       built).

@@ -80,7 +80,10 @@ Tests
 
 The tests that need bigger runs than CI allows take their sizes from module
 constants. The capacity test at ``FILTER_SETS = 64`` and the tests of the
-snoop, flip and accelerator protocol come with those units.
+snoop, flip and accelerator protocol come with those units. The directed
+protocol cases in ``dv/tests/cases`` were drawn from the protocol models'
+counterexamples (see Protocol models) and are replayed by the top-level tests
+once the snoop filter, engine and bias unit exist.
 
 Requirements and review cases
 -----------------------------
@@ -108,6 +111,18 @@ Requirements and review cases
    "S5, page locked until its last waiter is linked", "not yet, needs the bias unit"
    "S6, ``EVICT`` meeting a head without final data", "not yet, needs the snoop engine"
    "R1 to R5, R10, R11", "not yet, need the filter, engine and bias unit"
+   "``protocol_lock_waiter_linked`` (R1)", "not yet run, needs the snoop filter, engine and bias unit"
+   "``protocol_writeback_reserve`` (R2)", "not yet run, needs the snoop filter, engine and bias unit"
+   "``protocol_victim_with_waiting_request`` (R3)", "not yet run, needs the snoop filter, engine and bias unit"
+   "``protocol_victim_link_race`` (M1)", "not yet run, needs the snoop filter, engine and bias unit"
+   "``protocol_dirty_mark`` (R4)", "not yet run, needs the snoop filter, engine and bias unit"
+   "``protocol_set_inv_overtakes_grant`` (R5)", "not yet run, needs the snoop filter, engine and bias unit"
+   "``protocol_read_after_write_retired`` (S1)", "not yet run, needs the snoop filter, engine and bias unit"
+   "``protocol_writeback_before_pass`` (S2)", "not yet run, needs the snoop filter, engine and bias unit"
+   "``protocol_writeback_after_timeout`` (S4)", "not yet run, needs the snoop filter, engine and bias unit"
+   "``protocol_writeback_under_set_inv`` (M2)", "not yet run, needs the snoop filter, engine and bias unit"
+   "``protocol_lock_waiter_overtaken`` (S5)", "not yet run, needs the snoop filter, engine and bias unit"
+   "``protocol_evict_reserve`` (S6)", "not yet run, needs the snoop filter, engine and bias unit"
    "atomic on a held line in 240 cycles", "not yet, needs the snoop engine"
    "capacity at four times the reduced filter", "not yet, needs the snoop filter"
 
