@@ -138,3 +138,66 @@ async def test_error_log_overflow(dut):
             env.error(f"log entry {entry}, expected {want}")
     env.model.expected_log.clear()
     env.check()
+
+
+@cocotb.test()
+async def test_error_log_sticky(dut):
+    """ELOG_STICKY holds one bit per logged class until written with 1."""
+    env = DcohEnv(dut, watchdog_cycles=60_000)
+    await env.start()
+    reset_values = spec.reset_values(env.trackers, env.two_hosts, env.has_accel)
+
+    async def expect_sticky(want, when):
+        sticky = await env.registers.read(spec.REG_ELOG_STICKY)
+        if sticky != want:
+            env.error(f"ELOG_STICKY {sticky:#x} {when}, expected {want:#x}")
+
+    await expect_sticky(0, "after reset")
+
+    # LOG TWO CLASSES
+    env.send(traffic.faulty(env, env.rng, 0, env.rng.randrange(4096), "opcode"))
+    env.send(traffic.faulty(env, env.rng, 0, env.rng.randrange(4096), "window"))
+    await env.wait_quiet()
+    await ClockCycles(dut.clk, 32)
+    logged = 0
+    for want in env.model.expected_log:
+        logged |= 1 << want.klass
+    if logged != (1 << spec.ELOG_OPCODE) | (1 << spec.ELOG_WINDOW):
+        env.error(f"model logged classes {logged:#x}, the faults sent were not the ones intended")
+    await expect_sticky(logged, "after the faults")
+
+    # OTHER WRITES
+    # All-ones values so that a write decoded onto the sticky register would
+    # clear every bit it holds.
+    others = (
+        spec.REG_IRQ_ENABLE,
+        spec.REG_CONTAIN_MASK,
+        spec.REG_QUOTA_MAX_0,
+        spec.REG_QUOTA_MAX_1,
+        spec.REG_QUOTA_MIN_0,
+        spec.REG_QUOTA_MIN_1,
+        spec.REG_INT_RESERVE,
+    )
+    for addr in others:
+        await env.registers.write(addr, 0xFFFF_FFFF)
+        await expect_sticky(logged, f"after a write of {addr:#05x}")
+    for addr in others:
+        await env.registers.write(addr, reset_values[addr])
+    await env.registers.write(spec.REG_IRQ_STATUS, 0xFFFF_FFFF)
+    await expect_sticky(logged, "after IRQ_STATUS was cleared")
+
+    # Zeros and ones in bits that are already clear change nothing.
+    await env.registers.write(spec.REG_ELOG_STICKY, 0)
+    await expect_sticky(logged, "after a write of 0")
+    unset = ((1 << spec.ELOG_CLASSES) - 1) & ~logged
+    await env.registers.write(spec.REG_ELOG_STICKY, unset)
+    await expect_sticky(logged, f"after a write of {unset:#x}")
+
+    # CLEAR ONE BIT, THEN THE OTHER
+    first = 1 << spec.ELOG_WINDOW
+    await env.registers.write(spec.REG_ELOG_STICKY, first)
+    await expect_sticky(logged & ~first, f"after a write of {first:#x}")
+    await env.registers.write(spec.REG_ELOG_STICKY, logged & ~first)
+    await expect_sticky(0, "after both bits were written")
+
+    await env.finish("error_log_sticky")
