@@ -14,9 +14,10 @@ module ak_amo_unit
   localparam int unsigned AluWidth = AmoDataWidth / 2;
   localparam int unsigned ForwardSlots = 2;
 
-  // Every accepted op owns a result slot until its outputs are taken. Four
-  // ops sit between the issue port and the oldest slot at full rate, and the
-  // other slots cover line writes that wait for a free bank.
+  // Every accepted op owns a result slot until its done has been sent, which
+  // keeps the line buffer and egress readies off the slot count. Five ops sit
+  // between the issue port and a freed slot at full rate, and the other
+  // slots cover line writes that wait for a free bank.
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned SlotWidth = $clog2(QueueDepth + 1);
   localparam int unsigned SlotIndexWidth = $clog2(QueueDepth);
@@ -411,7 +412,7 @@ module ak_amo_unit
       queue_count  <= queue_count + SlotWidth'(merge_valid_q) - SlotWidth'(queue_pop);
       write_held_q <= line_wr.valid && !line_wr.ready;
       value_sent_q <= !queue_pop && (value_sent_q || (old_value.valid && old_value.ready));
-      slots_used_q <= slots_used_q + SlotWidth'(issue_fire) - SlotWidth'(queue_pop);
+      slots_used_q <= slots_used_q + SlotWidth'(issue_fire) - SlotWidth'(done_valid_q);
       done_valid_q <= queue_pop;
     end
   end

@@ -131,6 +131,8 @@ module ak_tracker
 
   logic       [      NumLanes-1:0]                    response_fire;
   logic       [      NumLanes-1:0][   EntryWidth-1:0] response_entry;
+  logic       [      NumLanes-1:0]                    response_sent_q;
+  logic       [      NumLanes-1:0][   EntryWidth-1:0] response_sent_entry_q;
   logic                                               amo_fire;
 
   // ALLOCATION
@@ -145,25 +147,91 @@ module ak_tracker
     end
   end
 
-  // When a single entry is left above the internal reserve and both lanes
-  // want it, the lane that was not served last takes it. Otherwise lane 0
-  // would win every such entry and starve lane 1 while the tracker is full.
-  logic [NumLanes-1:0] lane_allowed;
-  logic                one_left;
-  logic                none_left;
-  logic                turn_q;  // lane that wins the last entry
+  // ROOM FLAGS
+  // Quota and reserve are compared against next cycle's counts, so the ready
+  // terms come straight from flops. A register write to the quota or the
+  // reserve therefore takes effect one cycle late.
+  logic [      NumLanes-1:0]                 lane_room_q;
+  logic                                      none_left_q;
+  logic                                      one_left_q;
+  logic [      NumLanes-1:0][CountWidth-1:0] lane_count_next;
+  logic [    CountWidth-1:0]                 free_next;
+  logic [NumRetirePorts-1:0]                 released_valid_q;
+  logic [NumRetirePorts-1:0][EntryWidth-1:0] released_entry_q;
 
-  assign none_left = free_count <= CountWidth'(cfg.internal_reserve);
-  assign one_left  = free_count == CountWidth'(cfg.internal_reserve) + 1'b1;
+  always_comb begin
+    free_next = free_count;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      free_next = free_next - CountWidth'(alloc_fire[lane]);
+    end
+    for (int port = 0; port < NumRetirePorts; port++) begin
+      free_next = free_next + CountWidth'(retire_valid[port]);
+    end
+  end
+
+  // Lane counts drop one cycle after the retirement, from a registered copy
+  // of the retire ports, which keeps the 256-way lane read off the retire
+  // paths. The count only lags on the safe side. The lane field is still
+  // intact then, because a released entry reaches an offer at the earliest
+  // two cycles after its retirement.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_valid_q <= '0;
+    end else begin
+      released_valid_q <= retire_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    released_entry_q <= retire_entry;
+  end
 
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      lane_allowed[lane] = init_done_q && offer_valid[lane] &&
-          (lane_count_q[lane] < cfg.quota_max[lane]) && !none_left;
+      logic [CountWidth-1:0] released;
+      released = '0;
+      for (int port = 0; port < NumRetirePorts; port++) begin
+        if (released_valid_q[port] &&
+            entry_lane[IndexWidth'(released_entry_q[port])] == lane[0]) begin
+          released = released + 1'b1;
+        end
+      end
+      lane_count_next[lane] = lane_count_q[lane] + CountWidth'(alloc_fire[lane]) - released;
     end
-    alloc_ready = lane_allowed;
-    if (one_left && (&(lane_allowed & alloc_valid))) begin
-      alloc_ready[!turn_q] = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_count_q <= '0;
+      lane_room_q  <= '0;
+      none_left_q  <= 1'b1;
+      one_left_q   <= 1'b0;
+    end else begin
+      lane_count_q <= lane_count_next;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        lane_room_q[lane] <= lane_count_next[lane] < cfg.quota_max[lane];
+      end
+      none_left_q <= free_next <= CountWidth'(cfg.internal_reserve);
+      one_left_q  <= free_next == CountWidth'(cfg.internal_reserve) + 1'b1;
+    end
+  end
+
+  // LANE TURNS
+  // A single entry left above the internal reserve goes to the lane whose
+  // turn it is, else lane 0 would win every such entry and starve lane 1
+  // while the tracker is full. The turn passes after each allocation by one
+  // lane alone, and also when the lane holding it has no request, so ready
+  // never depends on the other lane's valid.
+  logic [NumLanes-1:0] lane_allowed;
+  logic                turn_q;  // lane that may take the last entry
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      lane_allowed[lane] = init_done_q && offer_valid[lane] && lane_room_q[lane] && !none_left_q;
+    end
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      alloc_ready[lane] = lane_allowed[lane] &&
+          (!one_left_q || turn_q == lane[0] || !lane_allowed[1-lane]);
     end
   end
 
@@ -174,23 +242,8 @@ module ak_tracker
       turn_q <= 1'b1;
     end else if (alloc_fire == 2'b10) begin
       turn_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lane_count_q <= '0;
-    end else begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        logic [CountWidth-1:0] released;
-        released = '0;
-        for (int port = 0; port < NumRetirePorts; port++) begin
-          if (retire_valid[port] && entry_lane[IndexWidth'(retire_entry[port])] == lane[0]) begin
-            released = released + 1'b1;
-          end
-        end
-        lane_count_q[lane] <= lane_count_q[lane] + CountWidth'(alloc_fire[lane]) - released;
-      end
+    end else if (one_left_q && !alloc_valid[turn_q] && alloc_valid[!turn_q]) begin
+      turn_q <= !turn_q;
     end
   end
 
@@ -304,8 +357,8 @@ module ak_tracker
       .amo_issue_fire    (amo_fire),
       .amo_issue_entry   (amo.issue.entry),
       .amo_issue_poison  (amo.issue.line_poison),
-      .response_fire     (response_fire),
-      .response_entry    (response_entry),
+      .response_fire     (response_sent_q),
+      .response_entry    (response_sent_entry_q),
       .retire_queue_valid(queue_valid[QueueRetire]),
       .retire_queue_entry(queue_entry[QueueRetire]),
       .retire_queue_pop  (queue_pop[QueueRetire]),
@@ -540,6 +593,21 @@ module ak_tracker
         );
       end
     end
+  end
+
+  // A response retires its entry one cycle after the handshake. The egress
+  // ready comes through the line buffer arbitration, and this keeps it away
+  // from the free list, the line CAM and the wake-up reads.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      response_sent_q <= '0;
+    end else begin
+      response_sent_q <= response_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    response_sent_entry_q <= response_entry;
   end
 
   assign rsp0.valid = response_valid_q[0];

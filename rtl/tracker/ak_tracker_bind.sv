@@ -28,6 +28,8 @@ bind ak_tracker ak_tracker_chk #(
     .push_valid      (push_valid),
     .push_entry      (push_entry),
     .queue_count     (u_queues.count_q),
+    .queue_pop       (u_queues.pop_fire),
+    .queue_head      (u_queues.head_q),
     .read_done_valid (read_done_valid),
     .read_done_entry (read_done_entry),
     .write_done_valid(write_done_valid),

@@ -40,6 +40,8 @@ module ak_tracker_chk
     input logic [NumPushPorts-1:0]                 push_valid,
     input logic [NumPushPorts-1:0][EntryWidth-1:0] push_entry,
     input logic [   NumQueues-1:0][CountWidth-1:0] queue_count,
+    input logic [   NumQueues-1:0]                 queue_pop,
+    input logic [   NumQueues-1:0][EntryWidth-1:0] queue_head,
 
     // COMPLETIONS
     input logic [NumMemChannels-1:0] read_done_valid,
@@ -91,12 +93,25 @@ module ak_tracker_chk
     end
   end
 
+  // The tracker compares quota and reserve with registered flags, so a
+  // register write reaches allocation one cycle late. The checks use the
+  // settings of the cycle before.
+  logic [  NumLanes-1:0][CountWidth-1:0] quota_seen_q;
+  logic [CountWidth-1:0]                 reserve_seen_q;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      quota_seen_q[lane] <= CountWidth'(cfg.quota_max[lane]);
+    end
+    reserve_seen_q <= CountWidth'(cfg.internal_reserve);
+  end
+
   // RESERVE
   // Allocations of one cycle together never dip into the internal reserve.
   reserve_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       (alloc_valid & alloc_ready) != '0 |->
-      free_count >= cfg.internal_reserve + CountWidth'(alloc_valid[0] && alloc_ready[0])
+      free_count >= reserve_seen_q + CountWidth'(alloc_valid[0] && alloc_ready[0])
       + CountWidth'(alloc_valid[1] && alloc_ready[1]));
 
   // LANE FAIRNESS
@@ -108,7 +123,7 @@ module ak_tracker_chk
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       passed_over[lane] = alloc_valid[lane] && !alloc_ready[lane] && offer_valid[lane] &&
-          lane_count[lane] < cfg.quota_max[lane] && free_count > cfg.internal_reserve &&
+          lane_count[lane] < quota_seen_q[lane] && free_count > reserve_seen_q &&
           alloc_valid[1-lane] && alloc_ready[1-lane];
     end
   end
@@ -148,7 +163,7 @@ module ak_tracker_chk
 
     quota_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-        alloc_valid[lane] && alloc_ready[lane] |-> lane_count[lane] < cfg.quota_max[lane]);
+        alloc_valid[lane] && alloc_ready[lane] |-> lane_count[lane] < quota_seen_q[lane]);
 
     host_operations_only :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -248,6 +263,33 @@ module ak_tracker_chk
       assert property (@(posedge clk) disable iff (!rst_n)
           push_valid[port] && push_valid[other] |-> push_entry[port] != push_entry[other]);
     end
+  end
+
+  // The queues write the link of a tail that leaves in the same cycle, which
+  // is only safe while an entry sits in one queue at a time.
+  logic [TRACKERS-1:0] queued_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+    end else begin
+      for (int queue = 0; queue < NumQueues; queue++) begin
+        if (queue_pop[queue]) begin
+          queued_q[IndexWidth'(queue_head[queue])] <= 1'b0;
+        end
+      end
+      for (int port = 0; port < NumPushPorts; port++) begin
+        if (push_valid[port]) begin
+          queued_q[IndexWidth'(push_entry[port])] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NumPushPorts; port++) begin : g_push_new
+    push_not_queued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push_valid[port] |-> !queued_q[IndexWidth'(push_entry[port])]);
   end
 
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_queue

@@ -21,6 +21,7 @@ module ak_tracker_free_list
 
   localparam int unsigned SlotWidth = $clog2(TRACKERS);
   localparam int unsigned StoredAtReset = TRACKERS - NumLanes;
+  localparam int unsigned LaneIndexWidth = $clog2(NumLanes);
 
   logic [   TRACKERS-1:0][EntryWidth-1:0] slot_q;
   logic [  SlotWidth-1:0]                 read_q;
@@ -31,7 +32,9 @@ module ak_tracker_free_list
 
   logic [   NumLanes-1:0]                 kept;
   logic [   NumLanes-1:0]                 refill;
-  logic [   NumLanes-1:0][ SlotWidth-1:0] refill_slot;
+  logic [   NumLanes-1:0][EntryWidth-1:0] head_entry;
+  logic [   NumLanes-1:0]                 head_stored;
+  logic [   NumLanes-1:0][EntryWidth-1:0] refill_entry;
   logic [ CountWidth-1:0]                 refill_count;
   logic [NUM_RELEASE-1:0][ SlotWidth-1:0] release_slot;
   logic [ CountWidth-1:0]                 release_count;
@@ -41,13 +44,22 @@ module ak_tracker_free_list
   end
 
   // REFILL ORDER
-  // Lane 0 refills from the head slot, lane 1 from the slot after any lane 0 refill.
+  // Lane 0 refills from the head slot, lane 1 from the slot after any lane 0
+  // refill. The first slots are read before the takes are known, so a take
+  // only steers a select in front of the offer registers.
+  always_comb begin
+    for (int rank = 0; rank < NumLanes; rank++) begin
+      head_entry[rank]  = slot_q[read_q+SlotWidth'(rank)];
+      head_stored[rank] = stored_q > CountWidth'(rank);
+    end
+  end
+
   always_comb begin
     refill_count = '0;
     for (int lane = 0; lane < NumLanes; lane++) begin
       kept[lane] = offer_valid_q[lane] && !take[lane];
-      refill_slot[lane] = read_q + SlotWidth'(refill_count);
-      refill[lane] = !kept[lane] && (stored_q > refill_count);
+      refill_entry[lane] = head_entry[refill_count[LaneIndexWidth-1:0]];
+      refill[lane] = !kept[lane] && head_stored[refill_count[LaneIndexWidth-1:0]];
       refill_count = refill_count + CountWidth'(refill[lane]);
     end
   end
@@ -94,7 +106,7 @@ module ak_tracker_free_list
       for (int lane = 0; lane < NumLanes; lane++) begin
         offer_valid_q[lane] <= kept[lane] || refill[lane];
         if (refill[lane]) begin
-          offer_entry_q[lane] <= slot_q[refill_slot[lane]];
+          offer_entry_q[lane] <= refill_entry[lane];
         end
       end
     end

@@ -47,12 +47,15 @@ module ak_tracker_queues
 
   // PREDECESSOR OF EACH PUSH
   // A push follows the last earlier push to its queue this cycle, else the
-  // queue tail. The tail is only written while it stays in the queue,
-  // because a popped tail may already belong to another queue.
+  // queue tail. The tail link is written whenever the queue held entries at
+  // the start of the cycle, even if the tail leaves it now, so that the pops
+  // stay off the 256-way link decode. The stray link of a popped tail is
+  // never read, and no other port writes it because an entry is never
+  // pushed while it still sits in a queue.
   always_comb begin
     for (int port = 0; port < NUM_PUSH; port++) begin
       link_address[port] = tail_q[push_queue[port]];
-      link_write[port]   = push_valid[port] && keeps_entries[push_queue[port]];
+      link_write[port]   = push_valid[port] && pop_valid[push_queue[port]];
       for (int earlier = 0; earlier < port; earlier++) begin
         if (push_valid[earlier] && push_queue[earlier] == push_queue[port]) begin
           link_address[port] = push_entry[earlier];
@@ -79,6 +82,7 @@ module ak_tracker_queues
     logic [EntryWidth-1:0] first_entry;
     logic [EntryWidth-1:0] last_entry;
     logic [CountWidth-1:0] push_count;
+    logic [CountWidth-1:0] count_after_push;
 
     always_comb begin
       any_push    = 1'b0;
@@ -99,6 +103,10 @@ module ak_tracker_queues
       end
     end
 
+    // Both counts are formed ahead of the pop, which arrives late from the
+    // output handshakes, so the pop only drives the final select.
+    assign count_after_push = count_q[queue] + push_count;
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         head_q[queue]  <= '0;
@@ -115,7 +123,7 @@ module ak_tracker_queues
         if (any_push) begin
           tail_q[queue] <= last_entry;
         end
-        count_q[queue] <= count_q[queue] + push_count - CountWidth'(pop_fire[queue]);
+        count_q[queue] <= pop_fire[queue] ? count_after_push - 1'b1 : count_after_push;
       end
     end
   end
