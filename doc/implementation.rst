@@ -50,21 +50,21 @@ estimate of the laid-out slack, which is shown beside them.
 Results
 -------
 
-Measured by ``make synth``. Each build writes ``summary.txt`` with the worst 10 endpoints, the
-RAM macros and the wrapper check into ``build/synth/<build>/``.
+Measured by ``make synth`` on the RTL as it stands. Each build writes ``summary.txt`` with the
+worst 10 endpoints, the RAM macros and the wrapper check into ``build/synth/<build>/``.
 
 ====================  ============  ============
 Figure                ak_dcoh_1h    ak_dcoh_2h
 ====================  ============  ============
-Cells                 393,274       487,697
-Registers             67,451        80,780
-Area (um2)            82,027        96,454
+Cells                 409,890       512,364
+Registers             72,861        86,861
+Area (um2)            84,711        100,078
 Macro area (um2)      27,781        29,082
 RAM macros            38            52
-Worst slack (ps)      -218.5        -154.5
-Total negative (ps)   -95,277       -68,688
-Estimated slack (ps)  +6            +3
-Worst reset path (ps) +202.1        -73.1
+Worst slack (ps)      -207.5        -54.1
+Total negative (ps)   -66,041       -8,743
+Estimated slack (ps)  +16           +26
+Worst reset path (ps) +297.9        +403.7
 ====================  ============  ============
 
 The RAM macros of the 1H build are 16 ``fakeram7_64x256`` (line buffer), 8
@@ -73,21 +73,34 @@ The RAM macros of the 1H build are 16 ``fakeram7_64x256`` (line buffer), 8
 FIFOs. Only one of the nine BIRsp FIFO macros per host is kept, because nothing reads the snoop
 response data yet.
 
-Neither build meets the clock before placement. The worst paths are:
+Two rounds of RTL changes were made against the failing paths. The first registered the tag
+release and fill queue head in ingress, the window sum, and the tracker commands at the memory
+channel input. The second registered the tracker's quota and reserve flags, its lane counts and
+its response retirement, read the free list ahead of the takes, and kept the atomic unit's slot
+count off the egress ready. The worst slack of the first full-size run was -218.5 ps (1H) and
+-154.5 ps (2H). Neither build meets the clock before placement after the two rounds, and the
+figures above come from one run of the final RTL. Between runs whose RTL changes did not touch the worst
+paths, the 1H worst slack moved by more than 100 ps, so the 1H figure carries that spread.
 
-- 1H: from the slot fill queue in host 0 ingress through the tracker scheduler into the ready
-  queue links (``u_tracker.u_queues.link_q``), 35 logic levels.
-- 2H: from the atomic unit stall register (``u_amo_unit.hold_valid_q``) through the tracker into
-  the free list (``u_tracker.u_free_list.slot_q``), 35 logic levels.
+The worst remaining paths are:
 
-These are to be fixed in the RTL. The clock is not relaxed for them.
+- 1H: from the atomic unit's held operation (``u_amo_unit.hold_valid_q``) through its line read
+  request and the line buffer bank arbitration into the head register of the ingress fill queue
+  (521 bits), which holds most of the total negative slack.
+- 2H: from the atomic unit's result slot head (``u_amo_unit.head_q``) through the choice of the
+  next result write and the line buffer arbitration into the fill queue heads of both ingresses.
+- Both: the tracker's cascade retirement, from the wake register through the 256-way reads of
+  the claimed and finished flags into the chain links, which reached -103.5 ps in one 1H run.
 
-Elaboration warnings
---------------------
+The next step is to drive the atomic unit's line requests from flops, or to register the client
+readies inside the line buffer, and to keep a registered successor-finished bit per retire port.
+The clock is not relaxed for these paths.
 
-Both builds report four reads that can pass the end of an array in ``ak_regs`` (SV-276 at
-``report_entry``, ``contain_mask_q``, ``window_q`` and ``event_count_q``). There are no latches,
-loops, undriven or multiply driven nets.
+Elaboration
+-----------
+
+Both builds elaborate with no latches, loops, undriven or multiply driven nets, and with no
+warnings about reads past the end of an array.
 
 Layout
 ------

@@ -69,7 +69,7 @@ carrying an unknown tag.
 | Protocol model, message level | no violation | 2,079,000 states, no violation | `make model` |
 | Protocol model, pipeline level | no violation | 1,864,684 states, no violation | `make model` |
 | Tracker ordering and single response, 4 entries | proved | bounded to depth 11, no failure | `make formal` |
-| Clock, full size, slow corner, before placement | 2.5 ns | see `doc/implementation.rst` | `make synth` |
+| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -207.5 ps (1H), -54.1 ps (2H) | `make synth` |
 
 Rates are measured over 8,192 cycles with seed 1. `make synth` and
 `make model` run outside CI. `make pnr`, the layout of the reduced build with
@@ -100,8 +100,10 @@ listed in `tools/README.rst`. The test flow is described in
   and the snoop, flip and accelerator parts of use case 4 are not covered.
 - The directed protocol cases in `dv/tests/cases/` are not run yet, because
   they need the snoop filter, the engine and the bias unit.
-- Neither build meets 400 MHz at the slow corner before placement. The worst
-  paths run through the tracker's ready queues (see `doc/implementation.rst`).
+- Neither build meets 400 MHz at the slow corner before placement after two
+  rounds of RTL fixes. The final run gave a worst slack of -207.5 ps (1H) and
+  -54.1 ps (2H). The worst paths run from the atomic unit through the line
+  buffer arbitration into the ingress fill queue (see `doc/implementation.rst`).
 - The formal checks of the tracker are bounded at depth 11, and the unbounded
   proof did not converge.
 - The targets `make pnr` and `make coverage`, and the equivalence check of a
