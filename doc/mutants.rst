@@ -144,9 +144,9 @@ atomic unit (``amo``)           3     2        1     m01 to m03
 memory channels (``mem``)       3     1        2     m04 to m06
 buffers (``buffer``)            2     1        1     m07, m08
 registers (``regs``)            1     1        0     m09
-request tracker (``tracker``)   3     2        1     not yet
-host ingress (``ingress``)      3     1        2     not yet
-host egress (``egress``)        3     1        2     not yet
+request tracker (``tracker``)   3     2        1     m16 to m18
+host ingress (``ingress``)      3     1        2     m10 to m12
+host egress (``egress``)        3     1        2     m13 to m15
 snoop filter                    3     2        1     not yet
 back-invalidate engine          3     1        2     not yet
 bias unit                       2     1        1     not yet
@@ -154,18 +154,38 @@ accelerator port                2     1        1     not yet
 host isolation                  2     1        1     not yet
 ==============================  ====  =======  ====  =========================
 
-The tracker, ingress and egress rows are drawn, in this order, with:
+The ingress and egress rows were drawn first and the tracker rows last, once
+the tracker's files had settled, with:
 
 .. code-block:: sh
 
-   dv/mutants/draw.sh tracker 2 1
    dv/mutants/draw.sh ingress 1 2
    dv/mutants/draw.sh egress 1 2
+   dv/mutants/draw.sh tracker 2 1
+
+The tests of m16 and m17 were set by hand before any run, to the ingress fault
+test and to the tracker bench's retirement test, which aim at the lines they
+change.
 
 Results
 -------
 
-Rows m01 to m03 were run once before the table was committed, while the
-flow was being brought up, and all three were killed then. The results that
-count are recorded in the status column of the table by ``make mutants``
-runs made after the commit.
+Rows m01 to m03 were run once before the table was committed, while the flow
+was being brought up. The results below come from ``make mutants`` runs with
+seed 1 on the committed table, recorded in its status column.
+
+* Sixteen rows were killed. Five of them (m04, m06, m11, m13 and m18) were
+  killed by the testbench's progress watchdog, which ends a test when tags are
+  owed and no response has come for 50,000 cycles. Before that watchdog
+  existed, m04 and m06 ran into the wall-clock time-out, which is no kill.
+* m09 survived its first run because no test wrote other registers with the
+  sticky bits set. The new test ``test_bad_input.test_error_log_sticky``
+  kills it, and the row now names that test.
+* m05 is waived. It narrows the count of AW bursts that are ahead of their W
+  beats, and that count never passes ten. The memory channel checker asserts
+  the bound in every simulation. It is not proved.
+* m15 is waived. It breaks the pointer wrap of the snoop queue in egress,
+  which nothing can reach until the back-invalidate engine exists. A snoop
+  test replaces the waiver then.
+* m01 and m02 moved by one line when the atomic unit changed, and were
+  relocated with ``run.py --check --relocate`` before their run.
