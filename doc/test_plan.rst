@@ -9,6 +9,12 @@ the two disagree, the specification decides which one is fixed.
 Environment
 -----------
 
+The parts below are built as pyuvm components of ``DcohUvmEnv``
+(``dv/env/uvm_env.py``), whose run phase starts the clock and brings the block
+out of reset, and the tests derive from its base ``uvm_test`` and pass the DUT
+handle and their settings through ``ConfigDB``. The smoke and atomics modules
+use it, while the other modules still build ``DcohEnv`` directly.
+
 - The reference model (``dv/model``) keeps memory as a sparse map of lines
   with a poison flag, the windows, the tags in flight per host, containment,
   the page bias and a host cache model. Ingress checks are applied at the

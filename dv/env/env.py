@@ -45,7 +45,7 @@ def _parameter(name, default):
 
 
 class DcohEnv:
-    def __init__(self, dut, seed=None, watchdog_cycles=200_000):
+    def __init__(self, dut, seed=None, watchdog_cycles=200_000, build_parts=True):
         self.dut = dut
         self.log = logging.getLogger("cocotb.env")
         if seed is None:
@@ -57,19 +57,37 @@ class DcohEnv:
         self.hosts = 2 if self.two_hosts else 1
         self.trackers = _parameter("TRACKERS", 256)
         self.model = DcohModel(self.two_hosts, self.has_accel)
-        self.scoreboard = Scoreboard(self)
         self.errors = []
         self.cycle = 0
         self.in_reset = True
         self.watchdog_cycles = watchdog_cycles
         self.store = MemoryStore()
-        self.memory = [MemoryChannel(self, channel, self.store) for channel in (0, 1)]
-        self.host = [HostAgent(self, host) for host in range(self.hosts)]
-        self.registers = Registers(self)
-        self.commit_monitor = CommitMonitor(self)
         self.accepted_per_cycle = []
         self.snoops_seen = []
         self.birsp_expected_errors = True
+
+        # The pyuvm environment builds the parts as components and attaches
+        # them in its connect phase.
+        self.scoreboard = None
+        self.memory = []
+        self.host = []
+        self.registers = None
+        self.commit_monitor = None
+        if build_parts:
+            self.attach(
+                scoreboard=Scoreboard(self),
+                memory=[MemoryChannel(self, channel, self.store) for channel in (0, 1)],
+                host=[HostAgent(self, host) for host in range(self.hosts)],
+                registers=Registers(self),
+                commit_monitor=CommitMonitor(self),
+            )
+
+    def attach(self, scoreboard, memory, host, registers, commit_monitor):
+        self.scoreboard = scoreboard
+        self.memory = list(memory)
+        self.host = list(host)
+        self.registers = registers
+        self.commit_monitor = commit_monitor
 
     # ERRORS
     def error(self, text):
@@ -82,10 +100,16 @@ class DcohEnv:
 
     # START
     async def start(self, enable=True, windows=True, check_reset=False):
+        self.launch()
+        await self.bring_up(enable=enable, windows=windows, check_reset=check_reset)
+
+    def launch(self):
         cocotb.start_soon(Clock(self.dut.clk, spec.CLOCK_PERIOD_PS, unit="ps").start())
         cocotb.start_soon(self._cycle_loop())
         cocotb.start_soon(self._watchdog())
         cocotb.start_soon(self._progress_watchdog())
+
+    async def bring_up(self, enable=True, windows=True, check_reset=False):
         await self.reset(check=check_reset)
         await self.wait_init_done()
         if windows:
