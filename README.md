@@ -60,10 +60,10 @@ carrying an unknown tag.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 1H read/write mix, 120 ns memory | 0.9 messages per cycle | 1.001 | `make test` (`test_throughput`) |
-| 2H read/write mix, both ports loaded | 0.9 per port | 0.991 and 0.988 | `make test` (`test_two_host`) |
-| Random-line atomics, 1H | 1 per cycle | 1.000 accepted, 0.989 completed | `make test` (`test_throughput`) |
-| Same-line atomics, 1H | 1 per 2 cycles | 0.500 | `make test` (`test_throughput`) |
+| 1H read/write mix, 120 ns memory | 0.9 messages per cycle | 1.000 | `make test` (`test_throughput`) |
+| 2H read/write mix, both ports loaded | 0.9 per port | 0.992 and 0.991 | `make test` (`test_two_host`) |
+| Random-line atomics, 1H | 1 per cycle (test limit 0.98) | 0.991 accepted, 0.975 completed | `make test` (`test_throughput`) |
+| Same-line atomics, 1H | 1 per 2 cycles (test limit 0.49) | 0.500 | `make test` (`test_throughput`) |
 | 20,000-atomic mix over 64 lines | matches the model | matches | `make test` (`test_atomics`) |
 | Bad input, 1% mixed into traffic | no corruption, no hang | passes | `make test` (`test_bad_input`) |
 | Protocol model, message level | no violation | 2,079,000 states, no violation | `make model` |
