@@ -27,7 +27,7 @@ else
 RUNNER_BACKEND := --backend hook --sim-hook $(SIM_HOOK)
 endif
 
-.PHONY: all lint elab test unit-sv mutants model formal clean lint-waivers
+.PHONY: all lint elab test coverage unit-sv mutants model formal clean lint-waivers
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
@@ -80,6 +80,19 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 test:
 	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/test $(RUNNER_BACKEND) \
 	  --seed $(SEED) --jobs $(JOBS) --tests "$(TESTS)"
+
+# COVERAGE
+# The same tests under Verilator with line and branch coverage, then the
+# merged figures and the test plan's cover points against their minimums.
+COVERAGE_MIN ?= 90
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.tsv
+
+coverage:
+	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/coverage --backend verilator --coverage \
+	  --seed $(SEED) --jobs $(JOBS) --tests "$(TESTS)"; status=$$?; \
+	$(PYTHON) dv/coverage_report.py --build-dir $(BUILD_DIR)/coverage \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --minimum $(COVERAGE_MIN) || exit 1; \
+	exit $$status
 
 # SYSTEMVERILOG UNIT BENCHES
 unit-sv:
