@@ -100,9 +100,7 @@ unit-sv:
 
 # MUTANTS
 # Units whose own tests pass have their rows of the mutant table run in CI.
-# The tracker's and egress rows are left out while m18 survives and m14 and
-# m32 run into the wall-clock limit, until their new tests exist.
-MUTANT_UNITS ?= amo mem buffer regs ingress filter snoop bias accel
+MUTANT_UNITS ?= amo mem buffer regs tracker ingress egress filter snoop bias accel
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants $(RUNNER_BACKEND) \

@@ -194,14 +194,34 @@ seed 1 on the committed table, recorded in its status column.
   and the target list gained a row for the tracker's coherence lines. m09,
   m10, m12, m17 and m18 moved with their text and were relocated with
   ``run.py --check --relocate``.
-* The run after the coherence work killed every row but two. m18 (a read
-  completion matched against the wrong entry) survives
-  ``test_atomics.test_atomic_random_mix``, and m32 runs its test into the
-  wall-clock limit, which is no kill. m14 ran its old test into the
-  wall-clock limit once the engine fed the egress snoop queue, and runs
-  ``test_snoop.test_coherent_random_mix[1h]``, now its test, into the same
-  limit. All three need new tests, and the tracker's and egress rows stay out
-  of CI's mutant run until they have them.
+* The run after the coherence work left three rows unkilled. m18 (a read
+  completion matched against the wrong entry) survived
+  ``test_atomics.test_atomic_random_mix``, which makes no snoop. m14 and m32
+  ran ``test_snoop.test_coherent_random_mix[1h]`` into the wall-clock limit,
+  which is no kill. The module ``test_coherent_limits`` was written for them,
+  its tests were set on the three rows by hand, and each test stops at a
+  watchdog of 12,000 cycles. All three rows are now killed, and the egress
+  and tracker rows run in CI again.
+
+  - m14 pops the egress snoop queue on ready alone.
+    ``test_snoop_queue_backpressure`` holds BISnp ready high while no snoop
+    is queued, then throttles BISnp by ready and by a buffer of two credits,
+    and checks that every held line is snooped exactly once. The mutant sent
+    INVs with addresses outside the host's windows, and the credit checker
+    fired.
+  - m18 marks an entry's read done when another entry's read completes.
+    ``test_atomic_read_against_snoop`` first lets an atomic's memory read
+    return long before a slow snoop answer, with no other read in flight.
+    The mutant never answered that atomic. The second part, a fast answer
+    against slow reads on one channel while reads complete on the other,
+    returned old values that differ from the model when it was run alone on
+    the mutant.
+  - m32 counts a retired writeback up instead of down.
+    ``test_writeback_reserve`` sends 48 writebacks at once with reads between
+    them, twice, and slows memory writes in the second round so that the
+    host's 32 reserve entries fill. The mutant stopped allocating writebacks
+    partway through the first round, and 24 of its 72 requests were never
+    answered.
 * m19 (a reset value of the filter's lost-report flag) survived its first
   run. The filter bench now checks the error report outputs as reset ends,
   which kills it. m25 to m28 survived theirs. New checks and tests in the

@@ -88,6 +88,9 @@ Tests
    "", "``test_atomic_on_held_line_latency``", "1H, 2H", "host answers 200 cycles after each snoop, every atomic within 240 cycles"
    "", "``test_dirty_eviction_crossing_snoop``, ``test_late_snoop_response``, ``test_silent_snoop_poisons_waiter``", "1H, 2H", "the snoop corner cases of the requirements"
    "", "``test_atomic_read_poison_on_held_line``, ``test_cas128_fail_on_modified_line``, ``test_uncached_read_of_modified_line``", "1H, 2H", "dirty data reaching memory whatever the owner did"
+   "``test_coherent_limits``", "``test_snoop_queue_backpressure``", "1H", "held lines snooped exactly once with BISnp ready held high while idle, then throttled by ready and credits"
+   "", "``test_atomic_read_against_snoop``", "1H", "atomics on held lines with the memory read ahead of a slow snoop answer, then behind a fast one"
+   "", "``test_writeback_reserve``", "1H", "48 writebacks at once with reads, the second round with slow memory writes"
    "``test_capacity``", "``test_filter_capacity``", "1H, 2H at 64 sets", "footprint of 4,096 lines, victims recalled, memory matches"
    "``test_protocol_cases``", "one test per case file", "2H", "the directed protocol cases of the models"
    "``test_review``", "one test per review case", "2H at 64 entries", "R2 to R5, S2, S4, S6, M1, M2"

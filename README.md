@@ -171,12 +171,6 @@ versions, are listed in `tools/README.rst`. The test flow is described in
   tag release and the memory channel's read ID lists. The full design with
   the snoop filter and the engine has not been synthesized yet, and
   `rtl/tracker/ak_tracker.sv` is still over 600 lines with its wiring.
-- Mutant rows m14 (egress snoop queue pop), m18 and m32 (tracker) are not
-  killed since the coherence work: m18 survives
-  `test_atomics.test_atomic_random_mix`, and m14 and m32 run
-  `test_snoop.test_coherent_random_mix` into the wall-clock limit, which is
-  no kill. Until they get tests that catch them, the egress and tracker rows
-  are left out of `make mutants` in CI.
 - The formal checks of the tracker are bounded at depth 11, the unbounded
   proof did not converge, and they were not rerun after the tracker gained its
   coherence logic.
