@@ -111,10 +111,17 @@ The long paths are cut as follows:
 
 Each line buffer bank grants the atomic unit's read first, then its write,
 then the two egress reads, then every other client in round-robin order. A
-client refused four times in a row makes its bank fall back to plain
-round-robin until it is served, so no client waits more than 14 cycles. The
+client refused eight times in a row makes its bank fall back to plain
+round-robin until it is served, so no client waits more than 18 cycles. The
 atomic unit must win its bank because a lost read cycle is never made up at
 one atomic a cycle, and a refused egress read costs its host a response slot.
+
+The limit is set high to keep the fall-back rare. Under random-line atomics
+the memory clients are refused in about a quarter of the cycles in which they
+request, so with a limit of four they often became overdue, and each
+fall-back took a bank from the atomic unit. Mostly it took the line write,
+which at one atomic a cycle has only about one cycle in ten to spare, and the
+issue rate dropped below the target.
 
 The atomic unit has five stages. An operation is counted against the eight
 result slots from the cycle after its issue until it leaves the queue, which

@@ -38,7 +38,7 @@ module ak_line_buffer
   localparam logic [Clients-1:0] PriorityClients = (Clients'(1) << AmoWrClient) |
       (Clients'(1) << EgressRdClient0) | (Clients'(1) << EgressRdClient1) |
       (Clients'(1) << AmoRdClient);
-  localparam int unsigned PriorityLimit = 4;  // cycles a client waits before round-robin
+  localparam int unsigned PriorityLimit = 8;  // cycles a client waits before round-robin
   localparam int unsigned WaitWidth = $clog2(PriorityLimit + 1);
 
   if (TRACKERS % Banks != 0 || TRACKERS > MaxTrackers) begin : g_bad_size

@@ -82,7 +82,7 @@ ready low.
 |---|---|---|---|
 | 1H read/write mix, 120 ns memory, every request making its filter pass | 0.9 messages per cycle | 0.998 | `make test` (`test_throughput`) |
 | 2H read/write mix, both ports loaded | 0.9 per port | 0.981 and 0.982 | `make test` (`test_two_host`) |
-| Random-line atomics, 1H | 1 per cycle (test limit 0.98) | 0.971 accepted, 0.959 completed (miss) | `make test` (`test_throughput`) |
+| Random-line atomics, 1H | 1 per cycle (test limit 0.98) | 0.997 accepted, 0.985 completed | `make test` (`test_throughput`) |
 | Same-line atomics, 1H | 1 per 2 cycles (test limit 0.49) | 0.500 | `make test` (`test_throughput`) |
 | Atomic on a held line, host answering after 200 cycles | 240 cycles | worst 234 (1H), 238 (2H) | `make test` (`test_snoop`) |
 | 20,000-atomic mix over 64 lines | matches the model | matches | `make test` (`test_atomics`) |
@@ -128,13 +128,6 @@ versions, are listed in `tools/README.rst`. The test flow is described in
   top, because the case waits for a flip's table write.
 - `test_registers.test_bias_clear`: `BIAS_CLEAR` does nothing until the bias
   unit is wired in.
-- `test_throughput.test_random_line_atomic_rate`: random-line atomics run at
-  0.971 per cycle with every atomic making its filter pass, below the test
-  limit of 0.98 (0.989 before the pass was added). The atomic unit's issue
-  ready is low in about 3% of cycles because of line buffer bank refusals,
-  and with the writeback and internal reserves held back and the pass in the
-  path the tracker fills earlier in the measuring window. No fix has been
-  tried yet.
 - `test_isolation.test_snoop_cap_per_host`: the host agent counts a silent
   snoop as outstanding until 128 cycles after its latest possible timeout, so
   a snoop that the block sends once an earlier one has timed out is counted
