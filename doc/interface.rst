@@ -401,6 +401,11 @@ monitor.
   allocates while its count of valid entries is below its ``QUOTA_MAX`` and
   more than ``INT_RESERVE`` entries are free. A lane at its quota stalls only
   itself.
+- A lane whose count is at or above its own ``QUOTA_MIN`` also leaves free as
+  many entries as the other lane lacks to reach its ``QUOTA_MIN``. A lane
+  below its own minimum may take those entries. Entries a lane already holds
+  count against its minimum, and the minimums are guaranteed only while their
+  sum, ``INT_RESERVE`` and the writeback reserves fit in ``TRACKERS``.
 - Two errors logged in the same cycle enter the error log in a free order.
 
 Commit monitor
@@ -506,6 +511,8 @@ Snoop protocol
 - Snoop tags are 8 bits, and up to 64 snoops are outstanding. In the 2H build
   each target host can hold at most 32 of them. A response is matched by its
   host and its tag.
+- A host that holds all its snoops delays only the snoops that include it.
+  Snoops to the other host are sent meanwhile.
 - Snoop after response: a BISnp to host h leaves only after every NDR and DRS
   to h that was enqueued in egress before it has been sent. A host that takes
   a snoop has therefore already received every response ordered before it.
@@ -840,8 +847,8 @@ Resources
 
    "0x060", "``QUOTA_MAX_0``", "8:0", "RW", "``TRACKERS``", "most entries lane 0 may hold"
    "0x064", "``QUOTA_MAX_1``", "8:0", "RW", "``TRACKERS``", "most entries lane 1 may hold"
-   "0x068", "``QUOTA_MIN_0``", "8:0", "RW", "0", "entries kept for lane 0 (held, not yet used)"
-   "0x06C", "``QUOTA_MIN_1``", "8:0", "RW", "0", "entries kept for lane 1 (held, not yet used)"
+   "0x068", "``QUOTA_MIN_0``", "8:0", "RW", "0", "entries kept for lane 0"
+   "0x06C", "``QUOTA_MIN_1``", "8:0", "RW", "0", "entries kept for lane 1"
    "0x070", "``INT_RESERVE``", "8:0", "RW", "8", "entries kept for internal work"
    "0x080", "``SNOOP_TIMEOUT``", "23:0", "RW", "8192", "snoop timeout in cycles"
    "0x084", "``QUARANTINE``", "7:0", "RW", "16", "timeouts before a silent tag is freed"

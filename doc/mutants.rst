@@ -148,7 +148,7 @@ request tracker (``tracker``)   3     2        1     m17, m18, m32
 host ingress (``ingress``)      3     1        2     m10, m12, m31
 host egress (``egress``)        3     1        2     m13 to m15
 snoop filter (``filter``)       3     2        1     m19 to m21
-back-invalidate (``snoop``)     3     2        1     m22 to m24
+back-invalidate (``snoop``)     3     2        1     m22, m24, m33
 bias unit (``bias``)            2     1        1     m25, m26
 accelerator port (``accel``)    2     1        1     m27, m28
 host isolation                  2     1        1     not yet
@@ -242,3 +242,6 @@ seed 1 on the committed table, recorded in its status column.
   lines of m01 and m02, so both rows left the table and m29 and m30 were
   drawn in their place with ``draw.sh amo 2 0``. m03 moved with its text and
   was relocated.
+* The request queues of the engine removed the line of m23 (the old request
+  ready), so the row left the table and m33 was drawn in its place with
+  ``draw.sh snoop 1 0``. m24 moved with its text and was relocated.

@@ -20,6 +20,7 @@ loaded in reset, so nothing searches the slots for a free one.
    :header: "Module", "Contents"
 
    "``ak_snoop_engine``", "acceptance, slot table, response stage, resolution, set invalidation, done, error log queue, events, writeback check of live slots"
+   "``ak_snoop_requests``", "request queues, one per set of target hosts, and the choice of the request that takes its slots"
    "``ak_snoop_host_tags``", "one per host: tag table, free tags, quarantine table and its writeback check, recycling of retired tags"
    "``ak_snoop_issue``", "one per host: reverse translation stage, issue queue into egress, queue of slots waiting for ``sent``"
    "``ak_snoop_timer``", "send time per slot, one slot checked a cycle"
@@ -39,10 +40,16 @@ quarantine entry) or retired.
 Normal operation
 ----------------
 
-- A request is accepted when every target host offers a slot and a tag.
-  ``req_ready`` depends on ``req.hosts``, so a request to a host that is full
-  does not hold back the readiness for the other host, but it does hold the
-  port until it is taken, as valid/ready requires.
+- A request enters a queue of its own set of targets (host 0, host 1 or
+  both, 4 requests each). It takes its slots when every target host offers a
+  slot and a tag. One request a cycle takes its slots, chosen in turn among
+  the queue heads that fit, so a host with no free slot or tag holds up only
+  the requests that include it. Requests to the same set of targets take
+  their slots in port order. A request whose queue is empty takes its slots
+  in the cycle of its handshake when it fits.
+- ``req_ready`` is low only while the queue of ``req.hosts`` is full. The
+  tracker keeps at most the per-host cap of requests to a host in the engine,
+  so it finds the port refused only when a host has run out of tags.
 - In the cycle after acceptance the issue stage of each target host
   translates the line back to a host address and pushes the snoop into its
   issue queue, which drives ``bisnp.valid`` from the next cycle.
@@ -61,7 +68,7 @@ Normal operation
 .. csv-table:: Latency with no backpressure
    :header: "From", "To", "Cycles"
 
-   "request handshake", "``bisnp.valid``", "2"
+   "request handshake, queue empty and room", "``bisnp.valid``", "2"
    "BIRsp handshake at the engine, ``RspI``", "``done_valid``", "2"
    "BIRsp handshake at the engine, ``RspIDirty`` with an immediate grant and a ready line buffer", "``done_valid``", "4"
 
@@ -152,17 +159,21 @@ Set invalidation
 
 One set invalidation is held at a time, and ``setinv.req_ready`` stays low
 until it is done. It takes one slot and one tag per target host and goes ahead
-of a snoop request in the same cycle. ``done_valid`` comes when every target
-host has answered ``RspI`` or timed out.
+of the request queues in the same cycle. The tracker does not count these
+slots in its mirror of the cap, so during a set invalidation one request per
+target host can wait in its queue for a slot. ``done_valid`` comes when every
+target host has answered ``RspI`` or timed out.
 
 Writeback check
 ---------------
 
-``wb_check_live`` is the OR over the 64 slots of a live ``INV`` to the host for
-the line or a live ``INV_SET`` to the host for the line's set. A slot is live
-from acceptance until its target is resolved. ``wb_check_quarantined`` is the
-OR over the host's quarantine table with the same match. Both are
-combinational from registered state and gated by ``wb_check_valid``.
+``wb_check_live`` is the OR over the 64 slots of a live ``INV`` to the host
+for the line or a live ``INV_SET`` to the host for the line's set. A slot is
+live from the cycle its request takes it until its target is resolved. A
+request waiting in its queue holds no slot and is not live, like a snoop that
+still waits in the tracker. ``wb_check_quarantined`` is the OR over the host's
+quarantine table with the same match. Both are combinational from registered
+state and gated by ``wb_check_valid``.
 
 Events
 ------
@@ -192,21 +203,26 @@ Checker
 ``ak_snoop_engine_chk`` is bound in ``ak_snoop_bind.sv``. It holds every
 handshake (request, set invalidation, bisnp, birsp, landing, line write,
 error log) to valid/ready rules, counts the targets held per host from the
-ports alone against 64 in all and the per-host cap, requires one done per
+slot acceptances against 64 in all and the per-host cap, requires one done per
 accepted request and per set invalidation, allows a line write only after a
 grant for that entry and a dirty done only after a write, and checks that
 egress never reports a snoop it was not given and that no queue overflows.
+``ak_snoop_requests_chk``, bound in the same file, checks that at most one
+request takes its slots a cycle and only with room at every target, that no
+cycle passes without a take while a request fits, that a set with an empty
+queue passes on only the request at the port, and that the port is refused
+only while the queue of its set is full.
 
 Implementation
 --------------
 
-Synthesized alone at full size in the 2H build at the slow corner, the engine
-takes about 109,000 cells and 22,800 registers (15,100 um2), all in flops.
-The layout estimate meets 400 MHz with 7 ps to spare on the combinational
-writeback check and 57 ps on the worst internal path (timeout to the slot free
-lists). With ideal clocks the paths from the window registers through the
-reverse translation miss by 200 ps under the 30% port budget. Inside the core
-they start at register outputs.
+Synthesized alone at full size in the 2H build at the slow corner, before the
+request queues were added, the engine takes about 109,000 cells and 22,800
+registers (15,100 um2), all in flops. The layout estimate meets 400 MHz with 7
+ps to spare on the combinational writeback check and 57 ps on the worst
+internal path (timeout to the slot free lists). With ideal clocks the paths
+from the window registers through the reverse translation miss by 200 ps under
+the 30% port budget. Inside the core they start at register outputs.
 
 Verification
 ------------
@@ -215,7 +231,7 @@ The unit testbench is in ``dv/unit/snoop``: ``tb_snoop.sv`` wraps the engine
 with flat ports, ``snoop_model.py`` is the reference model and
 ``test_snoop_engine.py`` plays tracker, filter, egress, both hosts and their
 ingress, line buffer and error log. The jobs ``snoop-1h`` and ``snoop-2h``
-run the same eleven tests in each build.
+run the same twelve tests in each build.
 
 .. csv-table::
    :header: "Test", "Covers"
@@ -224,17 +240,22 @@ run the same eleven tests in each build.
    "``test_dirty_landing``", "dirty answers, delayed grants, line buffer backpressure, ``land_dirty`` = 0, poison"
    "``test_timeouts_and_late_responses``", "silent hosts, late answers, the timeout window, an answer held in the stage by a long landing, answers held in ingress for three timeouts"
    "``test_quarantine_release``", "release after ``QUARANTINE`` further timeouts, late answer to a released tag, no reuse of a released tag"
-   "``test_tag_retirement``", "all 256 tags retired, snoops to the host stop, containment brings the tags back"
+   "``test_tag_retirement``", "all 256 tags retired, snoops to the host stop while those to the other host go on, containment brings the tags back"
    "``test_bad_responses``", "unknown tags, reserved states, dirty data from sharers and for ``INV_SET``, error log backpressure"
    "``test_set_invalidation``", "``INV_SET`` answered, refused data, timed out, quarantined for every line of the set, late answer"
    "``test_writeback_check``", "live and quarantined answers against the model every cycle"
    "``test_capacity``", "64 outstanding, 32 per host in 2H, two-host request to full hosts"
+   "``test_no_block_between_hosts``", "requests to a full host wait in order while the other host fills, a full queue refuses the port"
    "``test_address_translation``", "random windows, overlap of private and shared windows, wrap of the device base, host base near the top"
    "``test_random_mix``", "everything at once"
 
-The model judges a response's timing from its arrival, and relies on the
-error log being always ready in the tests with timeouts, so that a timeout is
-reported in the cycle after it is taken.
+The model cannot see when a waiting request takes its slots. It checks the cap
+and the order within a set of targets when each snoop is issued, treats a
+waiting request as live in the writeback check only once it surely has its
+slots, and allows a refusal only while at least 4 requests of that set are not
+yet issued. The model judges a response's timing from its arrival, and relies
+on the error log being always ready in the tests with timeouts, so that a
+timeout is reported in the cycle after it is taken.
 
 Limits
 ------
@@ -242,8 +263,10 @@ Limits
 - With ``QUARANTINE`` above the quarantine depth (32 per host in 2H, 64 in 1H)
   and more unanswered timeouts than that depth, the oldest quarantined tag is
   released early, by the timeout that overwrites its entry.
-- A request to a host with no free slot or tag holds the request port until
-  room comes, so requests to the other host queue behind it in the tracker.
+- A requester that keeps more requests to a host in the engine than that
+  host has free slots and tags, plus 4, finds the port refused, and its
+  requests to the other host then wait behind. The tracker keeps the cap, so
+  this needs a host that has run out of tags (see Quarantine).
 - Responses are judged one a cycle for both hosts together, and a dirty
   landing holds both hosts' responses until its line is written.
 - A response that reaches the engine before egress has reported its snoop

@@ -76,6 +76,7 @@ class Snoop:
     late: bool = False
     crossed: bool = False  # a WR_EVICT of the line went ahead of the answer
     expires: int = None  # latest cycle the block can still wait on a silent snoop
+    slot_free: int = None  # earliest cycle the block may time a silent snoop out and reuse its slot
     answered_cycle: int = None
 
     def covers(self, line, filter_sets):
@@ -86,7 +87,7 @@ class Snoop:
     def outstanding(self, cycle):
         if self.answered_cycle is not None:
             return False
-        return self.expires is None or cycle < self.expires
+        return self.slot_free is None or cycle < self.slot_free
 
 
 @dataclass
@@ -463,6 +464,7 @@ class HostAgent:
         timeout = self.env.model.snoop_timeout
         snoop.silent = True
         snoop.expires = cycle + timeout + spec.SNOOP_TIMEOUT_SCAN
+        snoop.slot_free = cycle + timeout - TIMEOUT_SLACK
         entry = self.cache.entry(line)
         state, data = self.cache.invalidate(line)
         if entry is not None:
@@ -493,6 +495,7 @@ class HostAgent:
                 self.env.model.host_release(self.host, line, "clean", grant=entry.request)
             snoop.silent = True
             snoop.expires = cycle + self.env.model.snoop_timeout + spec.SNOOP_TIMEOUT_SCAN
+            snoop.slot_free = cycle + self.env.model.snoop_timeout - TIMEOUT_SLACK
             self.retired_tags.add(snoop.tag)
             self.env.model.snoop_timed_out(self.host, snoop.tag, set_index=snoop.set_index)
             self.env.expect_snoop_timeout(self.host, snoop)

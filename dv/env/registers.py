@@ -18,6 +18,7 @@ class Registers:
         self.env = env
         self.dut = env.dut
         self.lock = Lock()
+        self.pop_lock = Lock()  # a background drain and the end of test may pop at once
         self.max_wait_states = 0
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb"):
             getattr(self.dut, f"apb_{name}").value = 0
@@ -67,13 +68,14 @@ class Registers:
 
     async def pop_log(self):
         """Oldest error log entry, popped, or None when the log is empty."""
-        status = await self.read(spec.REG_ELOG_STATUS)
-        if status & 0x3F == 0:
-            return None
-        head = await self.read(spec.REG_ELOG_HEAD0)
-        low = await self.read(spec.REG_ELOG_ADDR_LO)
-        high = await self.read(spec.REG_ELOG_ADDR_HI)
-        await self.write(spec.REG_ELOG_POP, 0)
+        async with self.pop_lock:
+            status = await self.read(spec.REG_ELOG_STATUS)
+            if status & 0x3F == 0:
+                return None
+            head = await self.read(spec.REG_ELOG_HEAD0)
+            low = await self.read(spec.REG_ELOG_ADDR_LO)
+            high = await self.read(spec.REG_ELOG_ADDR_HI)
+            await self.write(spec.REG_ELOG_POP, 0)
         return LogEntry(
             klass=head & 0x1F,
             source=(head >> 8) & 0x3,

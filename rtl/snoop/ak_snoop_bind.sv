@@ -37,3 +37,21 @@ bind ak_snoop_engine ak_snoop_engine_chk #(
     .sent_unknown     (sent_unknown),
     .sent_backlog     (sent_backlog_q)
 );
+
+bind ak_snoop_requests ak_snoop_requests_chk #(
+    .HOSTS(HOSTS)
+) u_snoop_requests_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .req_valid (req_valid),
+    .req_ready (req_ready),
+    .named     (named),
+    .push_ready(push_ready),
+    .head_valid(head_valid),
+    .fits      (fits),
+    .pick      (pick),
+    .host_room (host_room),
+    .hold      (hold),
+    .take_valid(take_valid),
+    .take_req  (take_req)
+);

@@ -3,7 +3,8 @@ module ak_snoop_engine
   import ak_pkg::*, ak_snoop_pkg::*;
 #(
     parameter int unsigned HOSTS       = 2,
-    parameter int unsigned FILTER_SETS = 4096
+    parameter int unsigned FILTER_SETS = 4096,
+    parameter int unsigned WAIT_DEPTH  = 4      // requests waiting per set of targets
 ) (
     input logic clk,
     input logic rst_n,
@@ -121,7 +122,7 @@ module ak_snoop_engine
   logic [HOSTS-1:0] host_room;
 
   // ACCEPTANCE
-  logic [HOSTS-1:0] snoop_targets;
+  snoop_req_t take_req;
   logic [HOSTS-1:0] setinv_targets;
   logic snoop_accept;
   logic setinv_accept;
@@ -294,23 +295,39 @@ module ak_snoop_engine
 
   assign host_room = slot_offer_valid & tag_offer_valid;
 
+  // REQUEST QUEUES
+  // Requests wait in one queue per set of targets (host 0, host 1, both), so
+  // a host without a free slot or tag holds up only the requests that
+  // include it.
+  ak_snoop_requests #(
+      .HOSTS(HOSTS),
+      .DEPTH(WAIT_DEPTH)
+  ) u_requests (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req_valid (snoop.req_valid),
+      .req_ready (snoop.req_ready),
+      .req       (snoop.req),
+      .host_room (host_room),
+      .hold      (setinv_accept),
+      .take_valid(snoop_accept),
+      .take_req  (take_req)
+  );
+
   // ACCEPTANCE
   // A set invalidation goes first. It is rare and holds a set locked.
-  assign snoop_targets = snoop.req.hosts[HOSTS-1:0];
   assign setinv_targets = setinv.req.hosts[HOSTS-1:0];
   assign setinv.req_ready = !setinv_active_q && (setinv_targets & ~host_room) == '0;
   assign setinv_accept = setinv.req_valid && setinv.req_ready;
-  assign snoop.req_ready = !setinv_accept && (snoop_targets & ~host_room) == '0;
-  assign snoop_accept = snoop.req_valid && snoop.req_ready;
 
   always_comb begin
     accept_targets = '0;
-    accept_line    = snoop.req.line;
+    accept_line    = take_req.line;
     if (setinv_accept) begin
       accept_targets = setinv_targets;
       accept_line    = LineAddrWidth'(setinv.req.set[SetBits-1:0]);
     end else if (snoop_accept) begin
-      accept_targets = snoop_targets;
+      accept_targets = take_req.hosts[HOSTS-1:0];
     end
   end
 
@@ -601,9 +618,9 @@ module ak_snoop_engine
         slot_set_q[slot]       <= setinv_accept;
         slot_line_q[slot]      <= accept_line;
         slot_tag_q[slot]       <= tag_offer[SlotHost];
-        slot_entry_q[slot]     <= snoop.req.entry;
-        slot_may_dirty_q[slot] <= snoop.req.excl_hosts[SlotHost] && !setinv_accept;
-        slot_land_q[slot]      <= snoop.req.land_dirty;
+        slot_entry_q[slot]     <= take_req.entry;
+        slot_may_dirty_q[slot] <= take_req.excl_hosts[SlotHost] && !setinv_accept;
+        slot_land_q[slot]      <= take_req.land_dirty;
         slot_partner_q[slot]   <= (SlotHost == 0) ? accept_last : accept_first;
       end
     end

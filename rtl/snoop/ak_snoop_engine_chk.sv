@@ -112,16 +112,14 @@ module ak_snoop_engine_chk
   end
 
   // TARGETS HELD PER HOST
-  // Counted from the ports alone: a target is held from its request to the
-  // done of that request.
+  // A target is held from the cycle its request takes its slots, which for
+  // a request that waited is after the port handshake, to the done of that
+  // request.
   always_comb begin
     held_total = '0;
     for (int host = 0; host < HOSTS; host++) begin
       held_next[host] = held_q[host];
-      if (req_fire && req.hosts[host]) begin
-        held_next[host] = held_next[host] + 1'b1;
-      end
-      if (setinv_fire && setinv_req.hosts[host]) begin
+      if (accept_targets[host]) begin
         held_next[host] = held_next[host] + 1'b1;
       end
       if (done_valid && targets_q[done.entry][host]) begin

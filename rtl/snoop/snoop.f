@@ -3,4 +3,5 @@ rtl/snoop/ak_snoop_free_list.sv
 rtl/snoop/ak_snoop_host_tags.sv
 rtl/snoop/ak_snoop_issue.sv
 rtl/snoop/ak_snoop_timer.sv
+rtl/snoop/ak_snoop_requests.sv
 rtl/snoop/ak_snoop_engine.sv

@@ -1,2 +1,3 @@
 rtl/snoop/ak_snoop_engine_chk.sv
+rtl/snoop/ak_snoop_requests_chk.sv
 rtl/snoop/ak_snoop_bind.sv

@@ -84,7 +84,7 @@ module ak_tracker_alloc
   // each host's writeback reserve is held back from requests and recalls.
   logic [NumLanes-1:0]                 lane_room_q;
   logic [NumLanes-1:0]                 writeback_room_q;
-  logic                                none_left_q;
+  logic [NumLanes-1:0]                 none_left_q;
   logic                                one_left_q;
   logic                                recall_room_q;
   logic [NumLanes-1:0][CountWidth-1:0] lane_count_next;
@@ -140,19 +140,49 @@ module ak_tracker_alloc
     end
   end
 
+  // KEPT ENTRIES
+  // A lane at or above its QUOTA_MIN leaves free the entries that the other
+  // lane still lacks to reach its own. A lane count drops one cycle after its
+  // retirement, while the free count rises at once, so this cycle's
+  // retirements are held back as well to avoid a lane taking an entry that
+  // is about to be kept for the other.
+  logic [   NumLanes-1:0]                  below_min;
+  logic [   NumLanes-1:0][SignedWidth-1:0] kept;
+  logic [SignedWidth-1:0]                  retiring;
+
+  always_comb begin
+    retiring = '0;
+    for (int port = 0; port < NumRetirePorts; port++) begin
+      retiring = retiring + SignedWidth'(retire_valid[port]);
+    end
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      below_min[lane] = lane_count_next[lane] < cfg.quota_min[lane];
+    end
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      int other;
+      other = NumLanes - 1 - lane;
+      kept[lane] = '0;
+      if (!below_min[lane] && below_min[other]) begin
+        kept[lane] = SignedWidth'(cfg.quota_min[other]) - SignedWidth'(lane_count_next[other]) +
+            retiring;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lane_count_q      <= '0;
       writeback_count_q <= '0;
       lane_room_q       <= '0;
       writeback_room_q  <= '0;
-      none_left_q       <= 1'b1;
+      none_left_q       <= '1;
       one_left_q        <= 1'b0;
       recall_room_q     <= 1'b0;
     end else begin
       logic [SignedWidth-1:0] held_back;
       logic [SignedWidth-1:0] general;
       logic [SignedWidth-1:0] beside_writebacks;
+      logic [SignedWidth-1:0] spare;
       held_back = '0;
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (writeback_lane[lane]) begin
@@ -162,6 +192,7 @@ module ak_tracker_alloc
       end
       beside_writebacks = SignedWidth'(free_next) - held_back;
       general = beside_writebacks - SignedWidth'(cfg.internal_reserve);
+      spare = SignedWidth'(free_next) - SignedWidth'(cfg.internal_reserve);
 
       lane_count_q      <= lane_count_next;
       writeback_count_q <= writeback_count_next;
@@ -170,8 +201,10 @@ module ak_tracker_alloc
         writeback_room_q[lane] <= writeback_lane[lane] &&
             writeback_count_next[lane] < CountWidth'(WRITEBACK_RESERVE);
       end
-      none_left_q <= $signed(general) <= 0;
-      one_left_q  <= general == SignedWidth'(1);
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        none_left_q[lane] <= $signed(spare - (held_back + kept[lane])) <= 0;
+      end
+      one_left_q <= general == SignedWidth'(1);
 
       // A recall may share the cycle with a lane 0 request for the last entry.
       recall_room_q <= $signed(beside_writebacks) >= 2 ||
@@ -199,7 +232,7 @@ module ak_tracker_alloc
       logic slot_free;
       slot_free = !(lane == NumLanes - 1 && recall_take);
       lane_allowed[lane] = init_done_q && offer_valid[lane] && lane_room_q[lane] &&
-          !none_left_q && slot_free;
+          !none_left_q[lane] && slot_free;
       lane_ready_writeback[lane] = init_done_q && offer_valid[lane] && writeback_room_q[lane] &&
           writeback_room[lane] && slot_free;
       request_valid[lane] = lane_valid[lane] && !is_writeback(lane_req[lane].op);

@@ -11,6 +11,10 @@ ELOG_SNOOP_TIMEOUT = 12
 ELOG_SNOOP_LATE = 13
 
 MAX_SNOOPS = 64
+REQUEST_QUEUE_DEPTH = 4  # requests that may wait per set of target hosts
+# A request with room and nothing waiting ahead may still lose a turn to each
+# other set of targets and to a set invalidation.
+PROMPT_CYCLES = 3
 TAGS_PER_HOST = 256
 LINE_OFFSET_BITS = 6
 GRANULE_BITS = 20
@@ -116,6 +120,7 @@ class SnoopRequest:
     landings: list = field(default_factory=list)
     dirty: bool = False
     poison: bool = False
+    prompt: bool = False  # surely took its slots within a few cycles of acceptance
 
 
 @dataclass
@@ -182,6 +187,23 @@ class SnoopModel:
     def held(self, host):
         return sum(1 for _ in self.targets_of_host(host))
 
+    def issued_held(self, host):
+        """Targets of the host that surely hold a slot: issued and not yet done."""
+        return sum(1 for target in self.targets_of_host(host) if target.state != "queued")
+
+    def waiting(self, host_mask):
+        """Requests to exactly these hosts with no target issued yet. A request
+        leaves its queue before it is issued, so this bounds the queue from above."""
+        return sum(1 for request in self.requests.values()
+                   if request.hosts == host_mask
+                   and all(target.state == "queued" for target in request.targets.values()))
+
+    def surely_full(self, host):
+        """The host has no slot or no tag whatever the waiting requests took."""
+        tags = self.tags[host]
+        used = len(tags.busy) + len(tags.quarantined) + len(tags.retired)
+        return self.issued_held(host) >= self.cap or used >= TAGS_PER_HOST
+
     def free_tags(self, host, cycle, guard=0):
         tags = self.tags[host]
         used = len(tags.busy) + len(tags.quarantined) + len(tags.retired)
@@ -214,9 +236,9 @@ class SnoopModel:
     def accept(self, cycle, entry, hosts, excl, land, line):
         if entry in self.requests:
             raise ModelError(f"entry {entry} snooped twice")
-        if not self.room(hosts, cycle):
-            raise ModelError(f"request for entry {entry} accepted without room at hosts {hosts:#x}")
+        prompt = self.room(hosts, cycle) and self.waiting(hosts) == 0
         request = SnoopRequest(entry, hosts, excl, land, line, cycle)
+        request.prompt = prompt
         for host in range(self.hosts):
             if hosts >> host & 1:
                 addr = host_address(self.windows, self.hosts, host, line)
@@ -228,8 +250,9 @@ class SnoopModel:
     def accept_setinv(self, cycle, set_index, hosts):
         if self.setinv is not None:
             raise ModelError("second set invalidation accepted")
-        if not self.room(hosts, cycle):
-            raise ModelError("set invalidation accepted without room")
+        for host in range(self.hosts):
+            if hosts >> host & 1 and self.surely_full(host):
+                raise ModelError(f"set invalidation accepted without room at host {host}")
         setinv = SetInvalidation(set_index & self.set_mask, hosts, cycle)
         for host in range(self.hosts):
             if hosts >> host & 1:
@@ -244,6 +267,17 @@ class SnoopModel:
             raise ModelError(f"host {host} got snoop {opcode} tag {tag} address {addr:#x} "
                              "that matches no request")
         target = min(queued, key=lambda item: item.owner.accept_cycle)
+        if target.kind == INV:
+            # Requests to the same hosts take their slots in port order
+            for request in self.requests.values():
+                earlier = request.targets.get(host)
+                if request.hosts == target.owner.hosts and earlier is not None \
+                        and earlier.state == "queued" \
+                        and request.accept_cycle < target.owner.accept_cycle:
+                    raise ModelError(f"host {host} got the snoop of entry {target.owner.entry} "
+                                     f"before that of entry {request.entry}, accepted earlier")
+        if self.issued_held(host) >= self.cap:
+            raise ModelError(f"host {host} got a snoop with {self.cap} snoops already held")
         tags = self.tags[host]
         if tag in tags.busy:
             raise ModelError(f"host {host} tag {tag} reused while its snoop is outstanding")
@@ -449,7 +483,13 @@ class SnoopModel:
                 continue
             if target.owner.accept_cycle >= cycle:
                 continue
-            if target.state in ("queued", "issued"):
+            if target.state == "queued" and target.kind == INV:
+                # A request is live once it has its slots, which one that
+                # waits in its queue has not
+                live = True
+                if not target.owner.prompt or cycle <= target.owner.accept_cycle + PROMPT_CYCLES:
+                    certain = False
+            elif target.state in ("queued", "issued"):
                 live = True
             elif target.state == "sent":
                 live = True

@@ -5,8 +5,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from snoop_model import (ELOG_SNOOP_TIMEOUT, INV, INV_SET, RSP_I, RSP_I_DIRTY, TIMEOUT_LATENESS,
-                         ModelError, SnoopModel, Window, host_address)
+from snoop_model import (ELOG_SNOOP_TIMEOUT, INV, INV_SET, REQUEST_QUEUE_DEPTH, RSP_I,
+                         RSP_I_DIRTY, TIMEOUT_LATENESS, ModelError, SnoopModel, Window,
+                         host_address)
 
 ENTRIES = 256
 LINE_BITS = 34
@@ -39,6 +40,7 @@ class Knobs:
         self.elog_ready_prob = 1.0
         self.probe_prob = 0.5
         self.host_masks = None        # masks to draw from instead of the default mix
+        self.queue_limit = None       # offer only while fewer requests of the set wait
         for name, value in settings.items():
             if not hasattr(self, name):
                 raise AttributeError(name)
@@ -321,6 +323,9 @@ class SnoopBench:
                 self.offer = self.make_offer(**self.scripted.pop(0))
             elif self.generate and random.random() < knobs.request_prob:
                 self.offer = self.make_offer()
+                if self.offer is not None and knobs.queue_limit is not None \
+                        and self.model.waiting(self.offer.hosts) >= knobs.queue_limit:
+                    self.offer = None
         offer = self.offer
         dut.req_valid.value = int(offer is not None)
         if offer is not None:
@@ -543,10 +548,10 @@ class SnoopBench:
                 self.guarded(model.accept, now, offer.entry, offer.hosts, offer.excl,
                              bool(offer.land), offer.line)
                 self.offer = None
-            elif self.check_refusals and not setinv_fire and model.room(offer.hosts, now, 3):
+            elif self.check_refusals and model.waiting(offer.hosts) < REQUEST_QUEUE_DEPTH:
                 self.counts["refused"] += 1
                 self.fail(f"request for entry {offer.entry} to hosts {offer.hosts:#x} refused "
-                          "with room")
+                          f"with {model.waiting(offer.hosts)} such requests waiting")
 
         # events
         if int(dut.evt_snoop_sent.value):
@@ -747,20 +752,32 @@ async def test_tag_retirement(dut):
     await bench.start(timeout=30, quarantine=0)
     model = bench.model
     bench.plan_override = lambda target: []
-    bench.knobs = Knobs(request_prob=0.8, host_masks=[1], probe_prob=0.2)
+    # the queue of host 0 never fills, so requests to host 1 can follow
+    bench.knobs = Knobs(request_prob=0.8, host_masks=[1], probe_prob=0.2,
+                        queue_limit=REQUEST_QUEUE_DEPTH - 1)
     bench.generate = True
     await bench.wait_for(lambda: len(model.tags[0].retired) >= 256, 20000,
                          "every tag of host 0 to retire")
     bench.generate = False
     await bench.cycles(300)
-    bench.check(not any(target.host == 0 for request in model.requests.values()
-                        for target in request.targets.values()),
-                "host 0 still has snoops with every tag retired")
+    bench.check(model.issued_held(0) == 0, "host 0 still has snoops with every tag retired")
 
-    # a request to host 0 now waits
-    bench.script(hosts=1, excl=0, land=1)
+    # a request to host 0 now waits in the engine, and requests to host 1 go past it
+    if model.waiting(1) < REQUEST_QUEUE_DEPTH:
+        bench.script(hosts=1, excl=0, land=1)
+    if bench.hosts == 2:
+        bench.plan_override = lambda target: [] if target.host == 0 else None
+        bench.knobs = Knobs(answer_delay=(1, 10), probe_prob=0.2)
+        for _ in range(8):
+            bench.script(hosts=2, excl=0, land=1)
     await bench.cycles(200)
-    bench.check(bench.offer is not None, "request to host 0 accepted with every tag retired")
+    waiting = [request for request in model.requests.values() if request.hosts == 1]
+    bench.check(waiting and all(request.targets[0].state == "queued" for request in waiting),
+                "request to host 0 sent with every tag retired")
+    if bench.hosts == 2:
+        bench.check(not bench.scripted and bench.offer is None
+                    and not any(request.hosts == 2 for request in model.requests.values()),
+                    "requests to host 1 held up behind a host with no tag")
 
     # containment returns the retired tags
     bench.check_refusals = False
@@ -883,25 +900,79 @@ async def test_capacity(dut):
     # fill host 0
     for _ in range(cap):
         bench.script(hosts=1, excl=0, land=1)
-    await bench.wait_for(lambda: model.held(0) == cap, 2000, "host 0 to fill")
+    await bench.wait_for(lambda: model.issued_held(0) == cap, 2000, "host 0 to fill")
 
     if bench.hosts == 2:
         # host 1 still takes snoops while host 0 is full
         for _ in range(cap):
             bench.script(hosts=2, excl=0, land=1)
-        await bench.wait_for(lambda: model.held(1) == cap, 2000, "host 1 to fill")
-        bench.check(sum(model.held(host) for host in range(2)) == 64, "64 snoops not held")
+        await bench.wait_for(lambda: model.issued_held(1) == cap, 2000, "host 1 to fill")
+        bench.check(sum(model.issued_held(host) for host in range(2)) == 64, "64 snoops not held")
         bench.script(hosts=3, excl=0, land=1)
         await bench.cycles(50)
-        bench.check(bench.offer is not None, "request to two full hosts accepted")
+        bench.check(bench.offer is None and model.waiting(3) == 1,
+                    "request to two full hosts not taken into its queue")
 
     # a request to a full host waits
     bench.script(hosts=1, excl=0, land=1)
     await bench.cycles(50)
-    bench.check(bench.offer is not None and model.held(0) == cap,
-                f"host 0 took more than {cap} snoops")
+    bench.check(bench.offer is None and model.waiting(1) == 1 and model.issued_held(0) == cap,
+                f"request to full host 0 not waiting, {model.issued_held(0)} snoops held")
 
     # answers make room
+    bench.hold_answers = False
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_no_block_between_hosts(dut):
+    """Requests to a full host wait in order in their queue, and requests to
+    the other host are taken past them."""
+    bench = SnoopBench(dut)
+    await bench.start()
+    model = bench.model
+    bench.hold_answers = True
+    bench.knobs = Knobs(probe_prob=0.2)
+    cap = model.cap
+
+    for _ in range(cap):
+        bench.script(hosts=1, excl=0, land=1)
+    await bench.wait_for(lambda: model.issued_held(0) == cap, 2000, "host 0 to fill")
+
+    # a full queue of requests to host 0, and in the 2H build a pair too
+    for _ in range(REQUEST_QUEUE_DEPTH):
+        bench.script(hosts=1, excl=random.choice([0, 1]), land=1)
+    if bench.hosts == 2:
+        bench.script(hosts=3, excl=0, land=1)
+    await bench.wait_for(lambda: not bench.scripted and bench.offer is None, 200,
+                         "the requests to the full host to be taken")
+    waiting = sorted((request for request in model.requests.values()
+                      if request.targets[0].state == "queued"),
+                     key=lambda request: request.accept_cycle)
+    bench.check(len(waiting) == REQUEST_QUEUE_DEPTH + (bench.hosts == 2),
+                f"{len(waiting)} requests wait for host 0")
+
+    if bench.hosts == 2:
+        # host 1 fills while host 0 is full
+        sent_before = bench.counts["sent"]
+        for _ in range(cap):
+            bench.script(hosts=2, excl=0, land=1)
+        await bench.wait_for(lambda: model.issued_held(1) == cap, 2000,
+                             "host 1 to fill past the waiting requests")
+        await bench.cycles(20)
+        bench.check(bench.counts["sent"] - sent_before == cap,
+                    f"{bench.counts['sent'] - sent_before} snoops sent while host 0 was full")
+        bench.check(model.issued_held(0) == cap and all(
+            request.targets[0].state == "queued" for request in waiting),
+            "a waiting request to host 0 was sent before room came")
+
+    # one more to host 0 finds its queue full
+    bench.script(hosts=1, excl=0, land=1)
+    await bench.cycles(40)
+    bench.check(bench.offer is not None, "request to host 0 taken with its queue full")
+
+    # answers make room, and the waiting requests go in their order
     bench.hold_answers = False
     await bench.drain()
     bench.finish()

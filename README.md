@@ -128,20 +128,13 @@ versions, are listed in `tools/README.rst`. The test flow is described in
   top, because the case waits for a flip's table write.
 - `test_registers.test_bias_clear`: `BIAS_CLEAR` does nothing until the bias
   unit is wired in.
-- `test_isolation.test_snoop_cap_per_host`: the host agent counts a silent
-  snoop as outstanding until 128 cycles after its latest possible timeout, so
-  a snoop that the block sends once an earlier one has timed out is counted
-  as a 33rd to that host. The check in the test module itself, which ends the
-  count at the timeout, sees at most 32. The agent's count is to be fixed.
 - `test_accel_port`: the accelerator port is not wired into the 1H top, so
   its ready outputs stay low and every test but `test_port_rules` stops with
   no progress. No accelerator rate has been measured.
-- `test_isolation.test_quota_min`: `QUOTA_MIN_0` and `QUOTA_MIN_1` are stored
-  but the tracker does not keep entries for a lane yet.
 - The tracker mirrors the engine's per-host snoop cap but leaves out the
-  engine's `INV_SET` slots, so during a set invalidation a snoop that seemed
-  to fit can wait and hold up the other snoop queues until the `INV_SET`
-  ends.
+  engine's `INV_SET` slots, so during a set invalidation one snoop per host
+  can wait in the engine's request queue for that host. Snoops to the other
+  host are no longer held up by it.
 - A host that breaks the protocol with a `WR_EVICT` of a line it does not own
   can take the one merge place of an entry that waits for its pass, so a
   legitimate writeback of the other host then chains instead of merging and
