@@ -2,7 +2,8 @@ Accelerator port
 ================
 
 The accelerator port is the AXI5 slave ``acc_`` of the 1H build and drives
-lane 1 of the tracker. It turns every 64-byte beat into one line request,
+lane 1 of the tracker, in the place that host 1's ingress and egress take in
+the 2H build. It turns every 64-byte beat into one line request,
 answers the AXI channels in per-ID order from its own reorder state, and
 refuses malformed transfers itself. The RTL is in ``rtl/accel``, with
 ``accel.f`` and ``accel_chk.f`` as its file lists, and the unit testbench is
@@ -51,6 +52,12 @@ prefix, and these lane-side interfaces.
    "``amo_rsp``", "``ak_amo_rsp_if.dst``", "``amo_old_lane1``"
    "``elog``", "``ak_elog_if.src``", "``elog_accel``"
    "``req_event``", "output", "``events[EvtLane1Req]``"
+
+In the 1H core the port's ``req_event`` drives event 1, host 1's error log
+and snoop interfaces are tied off, and the atomic unit's old values reach the
+port through ``amo_old_lane1`` because every source other than host 0 is
+routed there. The 2H core ties the ``acc_`` outputs low and leaves the inputs
+unread.
 
 The port reads ``cfg.enable``, ``cfg.contained[SrcAccel]``,
 ``cfg.bias_table_base`` and ``cfg.bias_table_size``. It never writes back,
@@ -126,6 +133,9 @@ stage:
 - drains the beats of a refused burst and answers it after the last one,
   because B must follow the last write beat.
 
+A reserved ``AWATOP`` value names no kind that returns data, so it is
+refused with B only.
+
 An atomic that returns data has a read burst and slot of its own. The write
 burst records them with the byte offset, and the intake writes the old value
 into that slot, placed in the lanes at ``AWADDR``. A refused atomic of a
@@ -149,6 +159,27 @@ first fault. ``AWREADY`` and ``ARREADY`` follow ``INIT_DONE`` and ``ENABLE``
 one cycle late. Every control flop is reset, and the data buffers and
 records are not.
 
+Limits at the channels
+----------------------
+
+The split and the address stage take their table entries a few cycles after
+the handshake, and the R and B queues hold answers whose entries are already
+free. The tables alone would therefore let a few transfers past the limits of
+the specification, so two counters hold the limits at the channels:
+
+- The read line count rises by ``ARLEN`` + 1 at the handshake of an accepted
+  read and by one when an atomic takes a read slot. It falls as each beat
+  that held a slot leaves on R. ``ARREADY`` stays low unless the new burst
+  fits under ``READ_BEATS``.
+- The write burst count rises at every AW handshake and falls at every B
+  handshake. ``AWREADY`` stays low at ``WRITE_BURSTS``.
+
+``ARREADY`` depends on ``ARLEN`` in the same cycle, through a 10-bit add and
+compare. A burst of more than 64 beats is refused anyway and is never held
+back, but a refused read of up to 64 beats waits for room as if it took
+lines. Read lines limit the read bursts too, because every accepted read has
+at least one line.
+
 Rate and size
 -------------
 
@@ -156,6 +187,9 @@ The lane takes one line request a cycle, shared round-robin between the
 read split and the write data stage. With a tracker that always accepts and
 answers after 40 cycles, 64-beat reads and writes together measured 1.000
 line requests a cycle in the unit test (1,536 reads and 1,536 writes).
+In the 1H build, 16-beat reads and writes to pages with no conflict, with
+120 ns memory, ran at 1.000 line requests a cycle (0.500 R beats and 0.500
+W beats) over a window of 2,048 cycles in ``test_read_write_rate``.
 
 The reorder state is mostly flops: per ID a tail and a valid bit in each
 direction, per burst an ID, a count, a head flag and a link, the send and
@@ -205,19 +239,27 @@ wrapper, and R and B for IDs 0xC0 to 0xFF go back to it.
    "``backpressure_everywhere``", "random traffic with every channel stalled at random and a tracker quota of 24"
    "``reset_in_traffic``", "reset with traffic in flight, quiet ports in reset, closed until ``INIT_DONE`` and ``ENABLE``, an access offered in the first cycle after reset, clean traffic after"
    "``enable_gates_addresses``", "no burst taken while ``ENABLE`` is clear"
+   "``error_log_backpressure``", "refusals from all three report sources while the error log is held off"
    "``full_rate``", "lane rate with an always-ready tracker, limit 0.95 line requests a cycle"
 
-All nine pass in the simulator on seeds 1 to 21 and under Verilator, which
-starts from a random state, on seed 1. A run takes 30 to 70 seconds of wall
-time. One-line faults planted in the order module, the intake, the data
-stage, the operand placement, the R streamer, the split and the opening
-logic were each caught, the handoff race only by ``same_id_handoff``.
+The first nine passed in the simulator on seeds 1 to 21 and under
+Verilator, which starts from a random state, on seed 1. A run takes 30 to
+70 seconds of wall time. One-line faults planted in the order module, the
+intake, the data stage, the operand placement, the R streamer, the split and
+the opening logic were each caught, the handoff race only by
+``same_id_handoff``.
+
+At the top level, ``dv/tests/test_accel_port.py`` drives the 1H build
+through ``dv/env/accel_agent.py`` and checks it against the block's
+reference model, with host 0 traffic on the same lines. It covers every
+atomic, bursts of 1 to 64 beats in per-ID order, refusals and their log,
+poison, containment, backpressure on every channel including the limits
+above, contention with host 0 holding lines, reset and the rate. The
+benches for the host ports hold the ``acc_`` inputs idle.
 
 Open points
 -----------
 
-- The port is not yet wired into ``ak_dcoh_core``, and the top-level tests
-  do not reach it.
 - Every line request of a write burst carries the same tag. A top-level
   check that expects unique tags per source must key accelerator writes by
   burst.
@@ -226,6 +268,10 @@ Open points
 - An atomic that returns data needs a free read slot, so with R held off by
   the master, atomics and the writes behind them wait.
 - A ``WLAST`` that disagrees with ``AWLEN`` is not detected.
+- The bias unit is not in the core yet, so accelerator atomics make no page
+  hot and the flip test of ``test_accel_port`` fails until it is.
+- Atomics that return data count against the read lines, so a mix of
+  atomics and reads closes ``ARREADY`` before 256 read lines are held.
 - The reorder state costs about 58,000 flops at the default sizes. The two
   send queues and the recycle queue of each order table, 256 entries each,
   are the first candidates for RAM if area matters.

@@ -693,8 +693,7 @@ table line misses the bias cache. It holds counts for up to 16 pages.
 Accelerator port
 ----------------
 
-This port is not built yet. Its ready outputs are low and it sends no
-response. The planned behaviour follows.
+The port drives lane 1 of the tracker in the 1H build.
 
 - Reads and writes are INCR bursts of 64-byte beats (``AxSIZE`` = 6) that do
   not cross 4 KB. Each beat is one line request on lane 1. A write beat with a
@@ -732,7 +731,8 @@ same tag. The tracker returns the tag with the response and does not
 interpret it. Event 1 counts the line requests of the port.
 
 The port holds up to 256 read bursts, 256 read lines and 256 write bursts,
-each from its address handshake until its last R beat or its B. Any mix of
+each from its address handshake until its last R beat or its B. A read line
+is held until its own R beat, and a refused read holds no line. Any mix of
 IDs may be outstanding within these limits, and the address channels wait
 when one is reached. Responses of one ID leave in the order of the address
 handshakes, and responses of different IDs in any order. The beats of one
@@ -767,6 +767,7 @@ every other byte 0.
   ``SLVERR`` with every ``RPOISON`` bit set and data 0.
 - A refused atomic of a kind that returns data still answers on R, with one
   beat per write beat, half as many for AtomicCompare and at least one.
+- A reserved ``AWATOP`` value is refused and answered on B only.
 - As AXI requires, the ID of an atomic is not in use by another outstanding
   transfer. If it is, the order of its R against reads of that ID is free.
 

@@ -9,3 +9,4 @@
 -f rtl/ingress/ingress_chk.f
 -f rtl/egress/egress_chk.f
 -f rtl/regs/regs_chk.f
+-f rtl/accel/accel_chk.f

@@ -1,8 +1,10 @@
 // Checker binds for the accelerator port.
 bind ak_accel_port ak_accel_port_chk #(
-    .READ_BEATS  (READ_BEATS),
+    .READ_BEATS(READ_BEATS),
     .WRITE_BURSTS(WRITE_BURSTS),
-    .OWED_WIDTH  (OwedWidth)
+    .OWED_WIDTH(OwedWidth),
+    .LINE_COUNT_WIDTH(LineCountWidth),
+    .WRITE_COUNT_WIDTH(WriteCountWidth)
 ) u_ak_accel_port_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -26,6 +28,11 @@ bind ak_accel_port ak_accel_port_chk #(
     .rlast            (rlast),
     .rpoison          (rpoison),
     .owed             (owed_q),
+    .arlen            (arlen),
+    .arvalid          (arvalid),
+    .read_lines       (read_lines_q),
+    .read_line_sent   (read_line_sent),
+    .write_bursts     (write_bursts_q),
     .alloc_valid      (alloc.valid),
     .alloc_ready      (alloc.ready),
     .alloc_req        (alloc.req),

@@ -78,6 +78,11 @@ module ak_accel_port
   localparam int unsigned AddrCountWidth = $clog2(AddrDepth + 1);
   localparam int unsigned DataCountWidth = $clog2(DataDepth + 1);
 
+  // Lines held by reads and atomics, which may pass READ_BEATS by the
+  // reservations of reads not yet split
+  localparam int unsigned LineCountWidth = SlotWidth + 2;
+  localparam int unsigned WriteCountWidth = WriteWidth + 1;
+
   // Beats owed by accepted write bursts, at most every burst in flight
   // between AW and the data stage times 256
   localparam int unsigned OwedWidth = 14;
@@ -96,6 +101,13 @@ module ak_accel_port
   logic                              open_q;
   logic        [  DpaGranuleWidth:0] bias_end_q;
   logic        [      OwedWidth-1:0] owed_q;
+  logic        [ LineCountWidth-1:0] read_lines_q;
+  logic        [WriteCountWidth-1:0] write_bursts_q;
+  logic                              ar_fits;
+  logic                              aw_fits;
+  logic                              ar_taken;
+  logic                              atomic_slot_taken;
+  logic                              read_line_sent;
 
   // INPUT QUEUES
   ax_t                               aw_fields;
@@ -252,9 +264,41 @@ module ak_accel_port
     end
   end
 
-  assign awready = open_q && aw_room;
-  assign arready = open_q && ar_room;
-  assign wready  = (owed_q != '0) && w_room;
+  assign awready = open_q && aw_room && aw_fits;
+  assign arready = open_q && ar_room && ar_fits;
+  assign wready = (owed_q != '0) && w_room;
+
+  // HELD TRANSFERS
+  // A read holds its lines from its handshake until each beat leaves on R,
+  // and a write its burst until B, so the limits hold at the channels and not
+  // only in the tables behind the queues. A burst longer than a page is
+  // refused and holds no line, so it is never kept waiting for lines. ARLEN
+  // is only looked at with ARVALID, because it may be unknown without it.
+  assign ar_taken = arvalid && arready;
+  assign atomic_slot_taken = atomic_read_valid && atomic_read_ready &&
+      (atomic_read_resp == RespOkay);
+  assign ar_fits = !arvalid || (arlen >= AxLenWidth'(MaxBeats)) ||
+      (LineCountWidth'(arlen) + read_lines_q < LineCountWidth'(READ_BEATS));
+  assign aw_fits = write_bursts_q < WriteCountWidth'(WRITE_BURSTS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_lines_q <= '0;
+    end else begin
+      read_lines_q <= read_lines_q +
+          ((ar_taken && (ar_word.verdict.resp == RespOkay)) ? LineCountWidth'(arlen) + 1'b1 : '0) +
+          LineCountWidth'(atomic_slot_taken) - LineCountWidth'(read_line_sent);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_bursts_q <= '0;
+    end else begin
+      write_bursts_q <= write_bursts_q + WriteCountWidth'(awvalid && awready) -
+          WriteCountWidth'(bvalid && bready);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -632,7 +676,8 @@ module ak_accel_port
       .rdata           (rdata),
       .rresp           (rresp),
       .rlast           (rlast),
-      .rpoison         (rpoison)
+      .rpoison         (rpoison),
+      .line_sent       (read_line_sent)
   );
 
   ak_accel_write_return #(

@@ -3,9 +3,11 @@ module ak_accel_port_chk
   import ak_pkg::*;
   import ak_accel_pkg::*;
 #(
-    parameter int unsigned READ_BEATS   = 256,
+    parameter int unsigned READ_BEATS = 256,
     parameter int unsigned WRITE_BURSTS = 256,
-    parameter int unsigned OWED_WIDTH   = 14
+    parameter int unsigned OWED_WIDTH = 14,
+    parameter int unsigned LINE_COUNT_WIDTH = 10,
+    parameter int unsigned WRITE_COUNT_WIDTH = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,24 +15,29 @@ module ak_accel_port_chk
     input logic init_done,
 
     // AXI
-    input logic                      awvalid,
-    input logic                      awready,
-    input logic [    AxLenWidth-1:0] awlen,
-    input logic                      wvalid,
-    input logic                      wready,
-    input logic                      bvalid,
-    input logic                      bready,
-    input logic [    AccIdWidth-1:0] bid,
-    input logic [     RespWidth-1:0] bresp,
-    input logic                      arready,
-    input logic                      rvalid,
-    input logic                      rready,
-    input logic [    AccIdWidth-1:0] rid,
-    input logic [     LineWidth-1:0] rdata,
-    input logic [     RespWidth-1:0] rresp,
-    input logic                      rlast,
-    input logic [AccPoisonWidth-1:0] rpoison,
-    input logic [    OWED_WIDTH-1:0] owed,
+    input logic                         awvalid,
+    input logic                         awready,
+    input logic [       AxLenWidth-1:0] awlen,
+    input logic                         wvalid,
+    input logic                         wready,
+    input logic                         bvalid,
+    input logic                         bready,
+    input logic [       AccIdWidth-1:0] bid,
+    input logic [        RespWidth-1:0] bresp,
+    input logic                         arready,
+    input logic                         rvalid,
+    input logic                         rready,
+    input logic [       AccIdWidth-1:0] rid,
+    input logic [        LineWidth-1:0] rdata,
+    input logic [        RespWidth-1:0] rresp,
+    input logic                         rlast,
+    input logic [   AccPoisonWidth-1:0] rpoison,
+    input logic [       OWED_WIDTH-1:0] owed,
+    input logic [       AxLenWidth-1:0] arlen,
+    input logic                         arvalid,
+    input logic [ LINE_COUNT_WIDTH-1:0] read_lines,
+    input logic                         read_line_sent,
+    input logic [WRITE_COUNT_WIDTH-1:0] write_bursts,
 
     // LANE
     input logic                           alloc_valid,
@@ -137,6 +144,26 @@ module ak_accel_port_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       awvalid && awready |-> int'(owed) + int'(awlen) + 1 < (1 << OWED_WIDTH))
   else $error("ak_accel_port: owed beat count would overflow");
+
+  // HELD TRANSFERS
+  a_read_lines_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid && arready && arlen < AxLenWidth'(MaxBeats) |->
+      int'(read_lines) + int'(arlen) + 1 <= READ_BEATS)
+  else $error("ak_accel_port: read taken past the line limit");
+
+  a_read_lines_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) read_line_sent |-> read_lines != '0)
+  else $error("ak_accel_port: R beat of a slot with no line held");
+
+  a_write_bursts_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid && awready |-> int'(write_bursts) < WRITE_BURSTS)
+  else $error("ak_accel_port: write taken past the burst limit");
+
+  a_write_bursts_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && bready |-> write_bursts != '0)
+  else $error("ak_accel_port: B with no write burst held");
 
   // AXI OUTPUTS
   a_r_stable :

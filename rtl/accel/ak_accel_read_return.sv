@@ -50,7 +50,8 @@ module ak_accel_read_return
     output logic [     LineWidth-1:0] rdata,
     output logic [     RespWidth-1:0] rresp,
     output logic                      rlast,
-    output logic [AccPoisonWidth-1:0] rpoison
+    output logic [AccPoisonWidth-1:0] rpoison,
+    output logic                      line_sent  // a beat that held a slot left on R
 );
 
   typedef struct packed {
@@ -59,6 +60,7 @@ module ak_accel_read_return
     axi_resp_e                 resp;
     logic                      last;
     logic [AccPoisonWidth-1:0] poison;
+    logic                      from_slot;
   } r_word_t;
 
   localparam int unsigned FreeCountWidth = $clog2(READ_BEATS + 1);
@@ -219,11 +221,12 @@ module ak_accel_read_return
   // RPOISON bit set, and any beat that is not OKAY carries zeros.
   always_ff @(posedge clk) begin
     if (issue) begin
-      stage_q.id     <= id_q;
-      stage_q.data   <= '0;
-      stage_q.last   <= left_q == '0;
-      stage_q.resp   <= (refused_q != RespOkay) ? refused_q : resp_q[slot_q];
-      stage_q.poison <= {AccPoisonWidth{(refused_q == RespOkay) && poison_q[slot_q]}};
+      stage_q.id        <= id_q;
+      stage_q.data      <= '0;
+      stage_q.last      <= left_q == '0;
+      stage_q.resp      <= (refused_q != RespOkay) ? refused_q : resp_q[slot_q];
+      stage_q.poison    <= {AccPoisonWidth{(refused_q == RespOkay) && poison_q[slot_q]}};
+      stage_q.from_slot <= refused_q == RespOkay;
     end
   end
 
@@ -250,11 +253,13 @@ module ak_accel_read_return
       .empty     (unused_out_empty)
   );
 
-  assign sent    = rvalid && rready;
-  assign rid     = out_head.id;
-  assign rdata   = out_head.data;
-  assign rresp   = out_head.resp;
-  assign rlast   = out_head.last;
-  assign rpoison = out_head.poison;
+  assign sent      = rvalid && rready;
+  assign rid       = out_head.id;
+  assign rdata     = out_head.data;
+  assign rresp     = out_head.resp;
+  assign rlast     = out_head.last;
+  assign rpoison   = out_head.poison;
+
+  assign line_sent = sent && out_head.from_slot;
 
 endmodule

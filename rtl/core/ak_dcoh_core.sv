@@ -89,7 +89,7 @@ module ak_dcoh_core
     output logic [NumMemChannels-1:0]                   mem_rready,
 
     // ACCELERATOR
-    // Inputs stay unread while the accelerator port is not built.
+    // Inputs stay unread in the two-host build.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [    AccIdWidth-1:0] acc_awid,
     input  logic [  AccAddrWidth-1:0] acc_awaddr,
@@ -146,6 +146,7 @@ module ak_dcoh_core
   logic                 idle;
   logic [NumEvents-1:0] events;
   logic [    HOSTS-1:0] host_req_event;
+  logic                 lane1_req_event;
   logic                 evt_atomic;
   logic                 evt_mem_read;
   logic                 evt_mem_write;
@@ -353,50 +354,87 @@ module ak_dcoh_core
         .bisnp_addr  (host_bisnp_addr[HOSTS-1]),
         .bisnp_credit(host_bisnp_credit[HOSTS-1])
     );
-  end else begin : g_lane1_idle
-    // The accelerator port is not built, so lane 1 stays idle in this build.
-    assign alloc_lane1.valid         = 1'b0;
-    assign alloc_lane1.req           = '0;
-    assign alloc_lane1.fill_valid    = 1'b0;
-    assign alloc_lane1.fill_entry    = '0;
-    assign lbuf_wr_lane1.valid       = 1'b0;
-    assign lbuf_wr_lane1.entry       = '0;
-    assign lbuf_wr_lane1.data        = '0;
-    assign opbuf_wr_lane1.valid      = 1'b0;
-    assign opbuf_wr_lane1.entry      = '0;
-    assign opbuf_wr_lane1.data       = '0;
-    assign lbuf_rd_egress1.req_valid = 1'b0;
-    assign lbuf_rd_egress1.req_entry = '0;
-    assign trk_rsp1.ready            = 1'b0;
-    assign amo_old_lane1.ready       = 1'b0;
-    assign elog_ingress1.valid       = 1'b0;
-    assign elog_ingress1.entry       = '0;
-    assign elog_ingress1.lost        = 1'b0;
-    assign birsp1.valid              = 1'b0;
-    assign birsp1.rsp                = '0;
-    assign birsp1.arrived            = 1'b0;
-    assign birsp1.arrived_tag        = '0;
-    assign bisnp1.ready              = 1'b0;
-    assign bisnp1.sent               = 1'b0;
+  end else begin : g_accel
+    ak_accel_port u_accel (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .cfg      (cfg),
+        .init_done(init_done),
+        .awid     (acc_awid),
+        .awaddr   (acc_awaddr),
+        .awlen    (acc_awlen),
+        .awsize   (acc_awsize),
+        .awburst  (acc_awburst),
+        .awatop   (acc_awatop),
+        .awvalid  (acc_awvalid),
+        .awready  (acc_awready),
+        .wdata    (acc_wdata),
+        .wstrb    (acc_wstrb),
+        .wlast    (acc_wlast),
+        .wpoison  (acc_wpoison),
+        .wvalid   (acc_wvalid),
+        .wready   (acc_wready),
+        .bid      (acc_bid),
+        .bresp    (acc_bresp),
+        .bvalid   (acc_bvalid),
+        .bready   (acc_bready),
+        .arid     (acc_arid),
+        .araddr   (acc_araddr),
+        .arlen    (acc_arlen),
+        .arsize   (acc_arsize),
+        .arburst  (acc_arburst),
+        .arvalid  (acc_arvalid),
+        .arready  (acc_arready),
+        .rid      (acc_rid),
+        .rdata    (acc_rdata),
+        .rresp    (acc_rresp),
+        .rlast    (acc_rlast),
+        .rpoison  (acc_rpoison),
+        .rvalid   (acc_rvalid),
+        .rready   (acc_rready),
+        .alloc    (alloc_lane1),
+        .lbuf_wr  (lbuf_wr_lane1),
+        .opbuf_wr (opbuf_wr_lane1),
+        .trk_rsp  (trk_rsp1),
+        .lbuf_rd  (lbuf_rd_egress1),
+        .amo_rsp  (amo_old_lane1),
+        .elog     (elog_accel),
+        .req_event(lane1_req_event)
+    );
+
+    // Host 1 has no ingress or egress in this build
+    assign elog_ingress1.valid = 1'b0;
+    assign elog_ingress1.entry = '0;
+    assign elog_ingress1.lost  = 1'b0;
+    assign birsp1.valid        = 1'b0;
+    assign birsp1.rsp          = '0;
+    assign birsp1.arrived      = 1'b0;
+    assign birsp1.arrived_tag  = '0;
+    assign bisnp1.ready        = 1'b0;
+    assign bisnp1.sent         = 1'b0;
   end
 
-  // ACCELERATOR PORT
-  assign acc_awready         = 1'b0;
-  assign acc_wready          = 1'b0;
-  assign acc_bid             = '0;
-  assign acc_bresp           = '0;
-  assign acc_bvalid          = 1'b0;
-  assign acc_arready         = 1'b0;
-  assign acc_rid             = '0;
-  assign acc_rdata           = '0;
-  assign acc_rresp           = '0;
-  assign acc_rlast           = 1'b0;
-  assign acc_rpoison         = '0;
-  assign acc_rvalid          = 1'b0;
+  // The 2H build has no accelerator port, so its outputs stay low
+  if (HOSTS == 2) begin : g_no_accel
+    assign lane1_req_event  = host_req_event[HOSTS-1];
 
-  assign elog_accel.valid    = 1'b0;
-  assign elog_accel.entry    = '0;
-  assign elog_accel.lost     = 1'b0;
+    assign acc_awready      = 1'b0;
+    assign acc_wready       = 1'b0;
+    assign acc_bid          = '0;
+    assign acc_bresp        = '0;
+    assign acc_bvalid       = 1'b0;
+    assign acc_arready      = 1'b0;
+    assign acc_rid          = '0;
+    assign acc_rdata        = '0;
+    assign acc_rresp        = '0;
+    assign acc_rlast        = 1'b0;
+    assign acc_rpoison      = '0;
+    assign acc_rvalid       = 1'b0;
+
+    assign elog_accel.valid = 1'b0;
+    assign elog_accel.entry = '0;
+    assign elog_accel.lost  = 1'b0;
+  end
 
   // SNOOP FILTER AND BACK-INVALIDATE ENGINE
   ak_snoop_filter #(
@@ -607,7 +645,7 @@ module ak_dcoh_core
   always_comb begin
     events = '0;
     events[EvtHost0Req] = host_req_event[0];
-    events[EvtLane1Req] = (HOSTS == 2) ? host_req_event[HOSTS-1] : 1'b0;
+    events[EvtLane1Req] = lane1_req_event;
     events[EvtAtomic] = evt_atomic;
     events[EvtMemRead] = evt_mem_read;
     events[EvtMemWrite] = evt_mem_write;
