@@ -1048,6 +1048,8 @@ class AccelAgent:
 class AccelEnv(DcohEnv):
     """The top-level environment with the accelerator agent on lane 1."""
 
+    drives_accelerator = True
+
     def __init__(self, dut, **options):
         super().__init__(dut, **options)
         if not self.has_accel:

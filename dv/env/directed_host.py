@@ -20,6 +20,7 @@ from .env import (
     SHARED_WINDOW_BASE,
     SHARED_WINDOW_DPA,
     SHARED_WINDOW_MB,
+    idle_accelerator,
 )
 from .memory_agent import MemoryChannel, MemoryStore
 from .registers import Registers
@@ -684,6 +685,8 @@ class DirectedBench:
         self.trackers = parameter("TRACKERS", 256)
         self.filter_sets = parameter("FILTER_SETS", 4096)
         self.reset_values = spec.reset_values(self.trackers, self.two_hosts, hasattr(dut, "acc_awvalid"))
+        if hasattr(dut, "acc_awvalid"):
+            idle_accelerator(dut)
         self.windows = WindowSet(self.two_hosts)
         self.watchdog_cycles = watchdog_cycles
         self.errors = []

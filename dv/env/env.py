@@ -40,6 +40,14 @@ SHARED_WINDOW_MB = 16
 CAPACITY_GRACE_CYCLES = 128
 
 
+def idle_accelerator(dut):
+    """Hold the accelerator slave idle in benches that do not drive it."""
+    for name in ("acc_awvalid", "acc_wvalid", "acc_arvalid"):
+        getattr(dut, name).value = 0
+    for name in ("acc_bready", "acc_rready"):
+        getattr(dut, name).value = 1
+
+
 def _parameter(name, default):
     """Top parameter as the runner passes it, or its default."""
     for word in os.environ.get("SIM_PARAMETERS", "").split():
@@ -50,6 +58,8 @@ def _parameter(name, default):
 
 
 class DcohEnv:
+    drives_accelerator = False
+
     def __init__(self, dut, seed=None, watchdog_cycles=200_000, build_parts=True, coherent=False):
         self.dut = dut
         self.log = logging.getLogger("cocotb.env")
@@ -60,6 +70,8 @@ class DcohEnv:
         self.two_hosts = hasattr(dut, "h1_req_valid")
         self.has_accel = hasattr(dut, "acc_awvalid")
         self.hosts = 2 if self.two_hosts else 1
+        if self.has_accel and not self.drives_accelerator:
+            idle_accelerator(dut)
         self.trackers = _parameter("TRACKERS", 256)
         self.filter_sets = _parameter("FILTER_SETS", spec.FILTER_SETS)
         self.coherent = coherent
