@@ -199,10 +199,9 @@ def atomic_form(atop, addr, length, size, burst):
 
 
 def refused_r_beats(atop, length):
-    """R beats of a refused atomic: one per W beat, half for AtomicCompare, at least one."""
+    """R beats of a refused atomic: one per W beat, half for AtomicCompare, at
+    least one, and none for AtomicStore or a reserved AWATOP."""
     kind, returns_data = atomic_kind(atop)
-    if returns_data is None:
-        return None
     if not returns_data:
         return 0
     if kind == "compare":
@@ -242,7 +241,7 @@ class Transfer:
     klass: int = None  # class logged for it
     faulty: bool = False  # a beat fault makes the burst SLVERR
     form: AtomicForm = None
-    r_beats: int = 0  # R beats owed, None when any number may come
+    r_beats: int = 0  # R beats owed
     lines: list = field(default_factory=list)
     queued_cycle: int = -1
     address_cycle: int = -1
@@ -513,12 +512,7 @@ class AccelAgent:
         return sum(1 for transfer in self.live if not transfer.done)
 
     def idle(self):
-        return all(transfer.done or self._lingering(transfer) for transfer in self.live)
-
-    @staticmethod
-    def _lingering(transfer):
-        """A refused reserved atomic whose R may never come."""
-        return transfer.r_beats is None and transfer.b_seen
+        return all(transfer.done for transfer in self.live)
 
     # BIAS TABLE
     async def set_bias_table(self, base_mb, size_mb, preload_lines=None):
@@ -581,7 +575,7 @@ class AccelAgent:
 
         if cycle % BOUND_CHECK_PERIOD == 0:
             self._check_bounds(cycle)
-        owed = any(not transfer.done and not self._lingering(transfer) for transfer in self.live)
+        owed = any(not transfer.done for transfer in self.live)
         if not owed:
             self.last_progress = cycle
         elif cycle - self.last_progress > self.progress_limit:
@@ -594,7 +588,7 @@ class AccelAgent:
         if self.env.coherent:
             snoop_extra = spec.BOUND_SNOOP_TIMEOUTS * self.model.snoop_timeout + spec.BOUND_SNOOP_EXTRA
         for transfer in self.live:
-            if transfer.done or transfer.late or transfer.address_cycle < 0 or self._lingering(transfer):
+            if transfer.done or transfer.late or transfer.address_cycle < 0:
                 continue
             limit = spec.BOUND_BASE + spec.BOUND_PER_PREDECESSOR * transfer.beats + snoop_extra + self.bound_extra
             if cycle - transfer.address_cycle > limit:
@@ -913,15 +907,14 @@ class AccelAgent:
         transfer.r_seen += 1
         what = f"{transfer.describe()} R beat {beat}"
         count = transfer.r_beats
-        if count is not None:
-            if beat >= count:
-                self.error(f"{what}: more than {count} beats")
-            elif fields["rlast"] != int(beat == count - 1):
-                self.error(f"{what}: RLAST {fields['rlast']}, the burst has {count} beats")
-        finished = fields["rlast"] == 1 or (count is not None and transfer.r_seen >= count)
+        if beat >= count:
+            self.error(f"{what}: more than {count} beats")
+        elif fields["rlast"] != int(beat == count - 1):
+            self.error(f"{what}: RLAST {fields['rlast']}, the burst has {count} beats")
+        finished = fields["rlast"] == 1 or transfer.r_seen >= count
         self.r_open = None if finished else transfer
 
-        if count is None or beat < count:
+        if beat < count:
             if transfer.answer != RESP_OKAY:
                 self._check_zero_beat(what, fields, transfer.answer)
             elif transfer.kind == "read":
@@ -1020,7 +1013,7 @@ class AccelAgent:
     # END OF TEST
     async def check_end(self):
         for transfer in self.live:
-            if not transfer.done and not self._lingering(transfer):
+            if not transfer.done:
                 self.error(f"{transfer.describe()} still owes a response at the end")
         for line, waiting in self.read_waiting.items():
             self.error(f"{len(waiting)} read line requests of line {line:#x} were never allocated")

@@ -39,6 +39,10 @@ RATE_WINDOW = 2048
 # read and write mix is given.
 RATE_LIMIT = 0.9
 RATE_BEATS = 16
+# Atomics of distinct lines have the same ceiling, and the limit is the one the
+# host port's random-line atomics are held to.
+ATOMIC_RATE_LIMIT = 0.98
+ATOMIC_RATE_OUTSTANDING = 224
 
 
 # HELPERS
@@ -162,6 +166,7 @@ def check_port_rules():
     expect(refused_r_beats(ATOP_COMPARE, 3) == 2, "refused AtomicCompare of 4 beats returns 2 R beats")
     expect(refused_r_beats(ATOP_COMPARE, 0) == 1, "refused AtomicCompare returns at least one beat")
     expect(refused_r_beats(ATOP_STORE, 0) == 0, "refused AtomicStore returns no R")
+    expect(refused_r_beats(0x32, 0) == 0 and refused_r_beats(0x3F, 3) == 0, "a reserved AWATOP returns no R")
 
     def plain(location, length, size=6, burst=BURST_INCR):
         return AccelAgent._well_formed(Transfer("read", 0, location, length, size, burst))
@@ -293,7 +298,6 @@ async def test_refusals(dut):
     env = await start(dut, 200_000, bias=True)
     await no_flips(env)
     agent = env.accel
-    cocotb.start_soon(env.log_drainer(128))
     table = BIAS_BASE_MB << 20
     table_end = table + (BIAS_SIZE_MB << 20)
     base = addr(REFUSAL_BASE)
@@ -329,7 +333,11 @@ async def test_refusals(dut):
     write(table + 5 * page, 2)
     read(table + 7 * page, 1, size=5)
     sent.append(agent.atomic("load", table + 0x40, 1))
+
+    # Each group stays well under the log's 32 entries and is drained before
+    # the next, so that every refusal's entry is seen and none is lost.
     await agent.wait(sent)
+    await env.drain_log()
 
     # Beat faults: the faulty beats are dropped or written poisoned, the
     # others are written, and the burst ends in SLVERR
@@ -364,7 +372,7 @@ async def test_refusals(dut):
         offset = form.pop("offset", 0)
         kind = form.pop("kind")
         sent.append(agent.atomic(kind, addr(atomic_line + index, offset), env.rng.getrandbits(64), 5, **form))
-    # Reserved AWATOP values may or may not return R, so their IDs stay claimed
+    # Reserved AWATOP values, answered on B only
     for index, atop in enumerate((0x32, 0x3F)):
         sent.append(agent.atomic("swap", addr(atomic_line + 20 + index), 1, atop=atop))
     # A strobe missing from the outbound data
@@ -373,6 +381,7 @@ async def test_refusals(dut):
     # A legal AtomicCompare with a WRAP burst next to them
     sent.append(agent.atomic("compare", addr(atomic_line + 26, 8), 3, 4, size=4, burst=BURST_WRAP))
     await agent.wait(sent)
+    await env.drain_log()
 
     # Containment is checked first, then the form, then the table
     await env.registers.write(spec.REG_CONTAIN, 1 << spec.SRC_ACCEL)
@@ -723,6 +732,59 @@ async def test_read_write_rate(dut):
     if lines < RATE_LIMIT:
         env.error(f"accelerator reads and writes ran at {lines:.3f} line requests per cycle, limit {RATE_LIMIT}")
     await env.finish("accel_read_write_rate")
+
+
+@cocotb.test()
+async def test_atomic_rate(dut):
+    """AtomicStore and AtomicLoad ADD of 8 bytes to distinct random lines, many
+    in flight, with 120 ns memory. Reports line requests per cycle."""
+    env = await start(dut, 100_000)
+    agent = env.accel
+    rng = env.rng
+    lines = rng.sample(range(1 << 18), 8192)
+    loads = []
+    stop = {"done": False}
+
+    async def feed():
+        cursor = 0
+        while not stop["done"]:
+            while agent.outstanding() < ATOMIC_RATE_OUTSTANDING:
+                ident = agent.pick_id(atomic=True)
+                if ident is None:
+                    break
+                kind = rng.choice(("store", "load"))
+                location = addr(lines[cursor % len(lines)], 8 * rng.randrange(8))
+                cursor += 1
+                transfer = agent.atomic(kind, location, rng.getrandbits(64), op=ATOP_ADD, size=3, ident=ident)
+                if kind == "load":
+                    loads.append(transfer)
+            await RisingEdge(dut.clk)
+
+    feeder = cocotb.start_soon(feed())
+    await ClockCycles(dut.clk, RATE_WARMUP)
+    start_counts = dict(agent.counts, commits=agent.commits)
+    await ClockCycles(dut.clk, RATE_WINDOW)
+    stop["done"] = True
+    counts = dict(agent.counts, commits=agent.commits)
+    await feeder
+    rates = {name: (counts[name] - start_counts[name]) / RATE_WINDOW for name in ("commits", "aw", "b", "r")}
+    env.log.info(
+        "accelerator atomics: %.3f line requests, %.3f AW, %.3f B and %.3f R per cycle",
+        rates["commits"], rates["aw"], rates["b"], rates["r"],
+    )  # fmt: skip
+    if rates["commits"] < ATOMIC_RATE_LIMIT:
+        env.error(f"accelerator atomics ran at {rates['commits']:.3f} line requests per cycle, limit {ATOMIC_RATE_LIMIT}")
+
+    # Every AtomicLoad's old value was compared with the model
+    await env.wait_quiet()
+    unchecked = [
+        transfer.describe() for transfer in loads
+        if transfer.r_seen != 1 or not transfer.lines or transfer.lines[0].model is None
+        or transfer.lines[0].model.expect is None or not transfer.lines[0].model.expect.data_known
+    ]  # fmt: skip
+    if unchecked:
+        env.error(f"{len(unchecked)} of {len(loads)} AtomicLoads returned no old value the model knew, first {unchecked[0]}")
+    await env.finish("accel_atomic_rate")
 
 
 # BIAS FLIP
