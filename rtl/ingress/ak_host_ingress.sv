@@ -136,6 +136,7 @@ module ak_host_ingress
 
   logic                                         lookup_in_use;
   logic                [      HostTagWidth-1:0] lookup_tag;
+  logic                                         tag_take_valid;
   logic                                         tag_set_valid;
   logic                [      HostTagWidth-1:0] tag_set_tag;
 
@@ -426,6 +427,7 @@ module ak_host_ingress
       .rst_n          (rst_n),
       .lookup_tag     (lookup_tag),
       .lookup_in_use  (lookup_in_use),
+      .take_valid     (tag_take_valid),
       .set_valid      (tag_set_valid),
       .set_tag        (tag_set_tag),
       .ndr_clear_valid(tag_free.ndr_valid),
@@ -446,6 +448,7 @@ module ak_host_ingress
       .in_data             (decoded_data),
       .lookup_tag          (lookup_tag),
       .lookup_in_use       (lookup_in_use),
+      .tag_take_valid      (tag_take_valid),
       .tag_set_valid       (tag_set_valid),
       .tag_set_tag         (tag_set_tag),
       .queue_push_valid    (queue_push_valid),

@@ -111,6 +111,7 @@ bind ak_ingress_tags ak_ingress_tags_chk u_ak_ingress_tags_chk (
     .drs_release_tag(drs_release_tag_q),
     .lookup_tag     (lookup_tag),
     .lookup_in_use  (lookup_in_use),
+    .take_valid     (take_valid),
     .set_valid      (set_valid),
     .set_tag        (set_tag),
     .ndr_clear_valid(ndr_clear_valid),

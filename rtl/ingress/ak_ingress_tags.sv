@@ -6,7 +6,8 @@ module ak_ingress_tags
     input  logic                    rst_n,
     input  logic [HostTagWidth-1:0] lookup_tag,
     output logic                    lookup_in_use,
-    input  logic                    set_valid,
+    input  logic                    take_valid,  // a message with set_tag left the checks
+    input  logic                    set_valid,  // and its tag was free
     input  logic [HostTagWidth-1:0] set_tag,
     input  logic                    ndr_clear_valid,
     input  logic [HostTagWidth-1:0] ndr_clear_tag,
@@ -55,10 +56,13 @@ module ak_ingress_tags
 
   // BITMAP UPDATE
   // A registered release is older than any set in its cycle, so the set wins.
+  // Every message that leaves the checks sets its tag's bit. One whose tag
+  // was in flight finds the bit set already, and this keeps the lookup off
+  // the bitmap write.
   always_comb begin
     set_mask = '0;
     clear_mask = '0;
-    set_mask[set_tag] = set_valid;
+    set_mask[set_tag] = take_valid;
     clear_mask[ndr_release_tag_q] = ndr_release_q;
     clear_mask[drs_release_tag_q] = clear_mask[drs_release_tag_q] | drs_release_q;
   end

@@ -11,6 +11,7 @@ module ak_ingress_tags_chk
     input logic [     HostTagWidth-1:0] drs_release_tag,
     input logic [     HostTagWidth-1:0] lookup_tag,
     input logic                         lookup_in_use,
+    input logic                         take_valid,
     input logic                         set_valid,
     input logic [     HostTagWidth-1:0] set_tag,
     input logic                         ndr_clear_valid,
@@ -67,6 +68,14 @@ module ak_ingress_tags_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ndr_clear_valid && drs_clear_valid |-> ndr_clear_tag != drs_clear_tag)
   else $error("ak_ingress_tags: one tag released on NDR and DRS together");
+
+  // The bitmap takes the tag of every message that leaves the checks. That
+  // is only safe while the lookup names the same tag, so the set is exactly
+  // the taken message with a free tag.
+  a_take_names_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      set_valid == (take_valid && !lookup_in_use) && (!take_valid || set_tag == lookup_tag))
+  else $error("ak_ingress_tags: set disagrees with the taken message and its lookup");
 
   a_set_sticks :
   assert property (@(posedge clk) disable iff (!rst_n) set_valid |=> set_tag_q_in_flight)

@@ -15,6 +15,7 @@ module ak_ingress_validate
     // TAG BITMAP
     output logic [HostTagWidth-1:0] lookup_tag,
     input  logic                    lookup_in_use,
+    output logic                    tag_take_valid,
     output logic                    tag_set_valid,
     output logic [HostTagWidth-1:0] tag_set_tag,
 
@@ -102,6 +103,7 @@ module ak_ingress_validate
 
   // The tag is taken as the message leaves the checks, before its response
   // can exist, so no release can overtake it.
+  assign tag_take_valid = load;
   assign tag_set_valid = load && !lookup_in_use;
   assign tag_set_tag = in_message.header.tag;
 
