@@ -38,7 +38,7 @@ module ak_snoop_issue
   logic       [SnoopSlotWidth-1:0] stage_slot_q;
   logic       [ SnoopTagWidth-1:0] stage_tag_q;
   logic                            stage_set_q;
-  logic       [ LineAddrWidth-1:0] stage_line_q;
+  logic       [ HostLineWidth-1:0] stage_host_line_q;
 
   host_line_t                      private_hit;
   host_line_t                      shared_hit;
@@ -49,7 +49,25 @@ module ak_snoop_issue
   logic                            wait_push_ready;
   logic                            wait_valid;
 
-  // TRANSLATION STAGE
+  // TRANSLATION
+  // A line in no window of the host still gets an INV, through the private
+  // window with the range check ignored. The host then holds nothing there
+  // and answers RspI. The host line is taken into the stage register, so
+  // the window adders stay apart from the queue write.
+  assign private_hit = window_reverse(private_window, accept_line);
+  assign shared_hit  = window_reverse(shared_window, accept_line);
+
+  always_comb begin
+    if (accept_set) begin
+      host_line = HostLineWidth'(accept_line);
+    end else if (USE_SHARED && !private_hit.hit && shared_hit.hit) begin
+      host_line = shared_hit.host_line;
+    end else begin
+      host_line = private_hit.host_line;
+    end
+  end
+
+  // STAGE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
@@ -60,26 +78,10 @@ module ak_snoop_issue
 
   always_ff @(posedge clk) begin
     if (accept_valid) begin
-      stage_slot_q <= accept_slot;
-      stage_tag_q  <= accept_tag;
-      stage_set_q  <= accept_set;
-      stage_line_q <= accept_line;
-    end
-  end
-
-  // A line in no window of the host still gets an INV, through the private
-  // window with the range check ignored. The host then holds nothing there
-  // and answers RspI.
-  assign private_hit = window_reverse(private_window, stage_line_q);
-  assign shared_hit  = window_reverse(shared_window, stage_line_q);
-
-  always_comb begin
-    if (stage_set_q) begin
-      host_line = HostLineWidth'(stage_line_q);
-    end else if (USE_SHARED && !private_hit.hit && shared_hit.hit) begin
-      host_line = shared_hit.host_line;
-    end else begin
-      host_line = private_hit.host_line;
+      stage_slot_q      <= accept_slot;
+      stage_tag_q       <= accept_tag;
+      stage_set_q       <= accept_set;
+      stage_host_line_q <= host_line;
     end
   end
 
@@ -87,7 +89,7 @@ module ak_snoop_issue
           slot: stage_slot_q,
           opcode: stage_set_q ? SnpInvSet : SnpInv,
           tag: stage_tag_q,
-          host_line: host_line
+          host_line: stage_host_line_q
       };
 
   // ISSUE QUEUE

@@ -22,6 +22,10 @@ module ak_snoop_timer
   logic [    StampWidth-1:0]                 now_q;
   logic [     MaxSnoops-1:0][StampWidth-1:0] stamp_q;
   logic [SnoopSlotWidth-1:0]                 check_q;
+  logic [SnoopSlotWidth-1:0]                 read_slot_q;
+  logic [    StampWidth-1:0]                 read_stamp_q;
+  logic                                      read_sent;
+  logic                                      held_sent;
   logic [    StampWidth-1:0]                 elapsed;
   logic                                      over;
   logic                                      expired_valid_q;
@@ -44,19 +48,49 @@ module ak_snoop_timer
     end
   end
 
-  // CHECK
-  assign elapsed = now_q - stamp_q[check_q];
-  assign over    = running[check_q] && elapsed >= StampWidth'(timeout);
+  // READ STAGE
+  // The send time of the checked slot is read a cycle ahead of the compare,
+  // which keeps the 64-way read and the two subtractions in separate cycles.
+  // A send in the read cycle, or while the check is held, is forwarded, so
+  // the compare sees the same time as the send-time array.
+  always_comb begin
+    read_sent = 1'b0;
+    held_sent = 1'b0;
+    for (int host = 0; host < HOSTS; host++) begin
+      read_sent = read_sent || (sent_valid[host] && sent_slot[host] == check_q);
+      held_sent = held_sent || (sent_valid[host] && sent_slot[host] == read_slot_q);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      check_q         <= '0;
+      check_q     <= '0;
+      read_slot_q <= '0;
+    end else if (!hold) begin
+      check_q     <= check_q + 1'b1;
+      read_slot_q <= check_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!hold) begin
+      read_stamp_q <= read_sent ? now_q : stamp_q[check_q];
+    end else if (held_sent) begin
+      read_stamp_q <= now_q;
+    end
+  end
+
+  // CHECK
+  assign elapsed = now_q - read_stamp_q;
+  assign over    = running[read_slot_q] && elapsed >= StampWidth'(timeout);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       expired_valid_q <= 1'b0;
       expired_slot_q  <= '0;
     end else if (!hold) begin
-      check_q         <= check_q + 1'b1;
       expired_valid_q <= over;
-      expired_slot_q  <= check_q;
+      expired_slot_q  <= read_slot_q;
     end
   end
 
