@@ -127,17 +127,51 @@ module ak_tracker_sched
   // A woken forwarded atomic that has already finished retires at once on
   // its own port. Going through the retire queue would cost three cycles per
   // entry and hold a same-line atomic chain below one issue every two cycles.
-  logic                              cascade_valid;
-  logic [$clog2(NumRetirePorts)-1:0] cascade_port;
+  // Each wake port reads the flags and the successor of its entry in
+  // parallel, and the cascade only picks among those reads, so no flag read
+  // feeds a successor read in the same cycle.
+  logic [TRACKERS-1:0]                       entry_done;  // claimed and finished
+  logic [NumRetirePorts-1:0]                 wake_done;
+  logic [NumRetirePorts-1:0]                 wake_next_valid;
+  logic [NumRetirePorts-1:0][EntryWidth-1:0] wake_next;
+  logic [NumRetirePorts-1:0]                 cascade_select;
+  logic                                      cascade_valid;
+  logic [EntryWidth-1:0]                     cascade_entry;
+  logic                                      cascade_next_valid;
+  logic [EntryWidth-1:0]                     cascade_next;
+
+  assign entry_done = entry_claimed & entry_finished;
 
   always_comb begin
-    cascade_valid = 1'b0;
-    cascade_port  = '0;
+    for (int port = 0; port < NumRetirePorts; port++) begin
+      wake_done[port]       = wake_valid_q[port] && entry_done[IndexWidth'(wake_entry_q[port])];
+      wake_next_valid[port] = entry_next_valid[IndexWidth'(wake_entry_q[port])];
+      wake_next[port]       = entry_next[IndexWidth'(wake_entry_q[port])];
+    end
+  end
+
+  // Lowest woken port wins
+  always_comb begin
+    cascade_select = '0;
+    cascade_valid  = 1'b0;
     for (int port = NumRetirePorts - 1; port >= 0; port--) begin
-      if (wake_valid_q[port] && entry_claimed[IndexWidth'(wake_entry_q[port])] &&
-          entry_finished[IndexWidth'(wake_entry_q[port])]) begin
-        cascade_valid = 1'b1;
-        cascade_port  = port[$clog2(NumRetirePorts)-1:0];
+      if (wake_done[port]) begin
+        cascade_select       = '0;
+        cascade_select[port] = 1'b1;
+        cascade_valid        = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    cascade_entry      = '0;
+    cascade_next_valid = 1'b0;
+    cascade_next       = '0;
+    for (int port = 0; port < NumRetirePorts; port++) begin
+      if (cascade_select[port]) begin
+        cascade_entry      = wake_entry_q[port];
+        cascade_next_valid = wake_next_valid[port];
+        cascade_next       = wake_next[port];
       end
     end
   end
@@ -153,8 +187,7 @@ module ak_tracker_sched
       head_entry[port] = link_entry[port];
     end
     for (int port = 0; port < NumRetirePorts; port++) begin
-      head_valid[NumLanes+port] = wake_valid_q[port] &&
-          !(cascade_valid && cascade_port == port[$clog2(NumRetirePorts)-1:0]);
+      head_valid[NumLanes+port] = wake_valid_q[port] && !cascade_select[port];
       head_entry[NumLanes+port] = wake_entry_q[port];
     end
   end
@@ -288,7 +321,7 @@ module ak_tracker_sched
     retire_valid[RetireQueuePort] = retire_queue_valid;
     retire_entry[RetireQueuePort] = retire_queue_entry;
     retire_valid[CascadePort]     = cascade_valid;
-    retire_entry[CascadePort]     = wake_entry_q[cascade_port];
+    retire_entry[CascadePort]     = cascade_entry;
   end
 
   // WAKE-UP
@@ -298,8 +331,12 @@ module ak_tracker_sched
       waiter_valid_q <= 1'b0;
     end else begin
       for (int port = 0; port < NumRetirePorts; port++) begin
-        wake_valid_q[port] <= retire_valid[port] && entry_next_valid[IndexWidth'(retire_entry[port])];
+        if (port != CascadePort) begin
+          wake_valid_q[port] <= retire_valid[port] &&
+              entry_next_valid[IndexWidth'(retire_entry[port])];
+        end
       end
+      wake_valid_q[CascadePort] <= cascade_valid && cascade_next_valid;
       waiter_valid_q <= retire_queue_valid &&
           entry_waiter_valid[IndexWidth'(retire_queue_entry)];
     end
@@ -307,8 +344,11 @@ module ak_tracker_sched
 
   always_ff @(posedge clk) begin
     for (int port = 0; port < NumRetirePorts; port++) begin
-      wake_entry_q[port] <= entry_next[IndexWidth'(retire_entry[port])];
+      if (port != CascadePort) begin
+        wake_entry_q[port] <= entry_next[IndexWidth'(retire_entry[port])];
+      end
     end
+    wake_entry_q[CascadePort] <= cascade_next;
     waiter_entry_q <= entry_waiter[IndexWidth'(retire_queue_entry)];
   end
 
