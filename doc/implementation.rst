@@ -53,60 +53,122 @@ Results
 Measured by ``make synth`` on the RTL as it stands. Each build writes ``summary.txt`` with the
 worst 10 endpoints, the RAM macros and the wrapper check into ``build/synth/<build>/``.
 
+The runs hold the whole design as the builds list it today: host ingress and egress, the tracker
+with its coherence logic, the snoop filter (4,096 sets of 16 ways in 8 banks of SRAM macros), the
+back-invalidate engine, the memory channels, the line and operand buffers, the atomic unit and the
+register block. The bias unit and the accelerator port are not wired into the builds yet, so they
+are not in these runs.
+
 =====================  ============  ============
 Figure                 ak_dcoh_1h    ak_dcoh_2h
 =====================  ============  ============
-Cells                  425,130       549,531
-Registers              76,477        93,551
-Area (um2)             87,363        106,871
-Macro area (um2)       28,852        31,224
-RAM macros             51            78
-Worst slack (ps)       -95.3         -125.6
-Total negative (ps)    -794          -1,482
-Estimated slack (ps)   +18           +2
-Worst reset path (ps)  +350.5        +75.1
+Cells                  850,652       1,045,159
+Registers              126,710       158,154
+Area (um2)             234,865       265,230
+Macro area (um2)       118,747       122,954
+RAM macros             91            126
+Worst slack (ps)       -357.8        -448.5
+Total negative (ps)    -316,542      -11,995
+Estimated slack (ps)   +11           +32
+Worst reset path (ps)  -121.0        +486.7
 =====================  ============  ============
 
-The RAM macros of the 1H build are 16 ``fakeram7_64x256`` (line buffer), 8
-``fakeregfile_128x64`` (operand buffer), 26 ``fakeregfile_32x46`` (RwD input FIFO and writeback
-FIFO, 13 each) and 1 ``fakeregfile_64x64`` (BIRsp input FIFO). The 2H build has the same plus the
-second host's input FIFOs. Only one of the nine BIRsp FIFO macros per host is kept, because nothing
-reads the snoop response data yet.
+The RAM macros of the 1H build are 32 ``fakeram7_256x256`` (snoop filter, 4 per bank), 16
+``fakeram7_64x256`` (line buffer), 8 ``fakeregfile_128x64`` (operand buffer), 26
+``fakeregfile_32x46`` (RwD input FIFO and writeback FIFO, 13 each) and 9 ``fakeregfile_64x64``
+(BIRsp input FIFO). The 2H build has the same plus the second host's input FIFOs.
 
-Two rounds of RTL changes were made against the failing paths. The first registered the tag
-release and fill queue head in ingress, the window sum, and the tracker commands at the memory
-channel input. The second registered the tracker's quota and reserve flags, its lane counts and
-its response retirement, read the free list ahead of the takes, and kept the atomic unit's slot
-count off the egress ready. The worst slack of the first full-size run was -218.5 ps (1H) and
--154.5 ps (2H).
+Request path
+------------
+
+The request path was timed before the snoop filter and the engine were wired in. Two rounds of RTL
+changes were made against its failing paths. The first registered the tag release and fill queue
+head in ingress, the window sum, and the tracker commands at the memory channel input. The second
+registered the tracker's quota and reserve flags, its lane counts and its response retirement,
+read the free list ahead of the takes, and kept the atomic unit's slot count off the egress ready.
 
 A third round took the atomic unit out of the line buffer arbitration (see Microarchitecture,
 Pipelining). Its line read and line write requests now come from registers, a result slot leaves
 its queue on registered flags, the operand address has a register of its own, and the ALU adds and
-compares in 16-bit chunks. On the same RTL without this round the worst slack was
--207.3 ps (1H) and -180.9 ps (2H), both on paths from the atomic unit through the line buffer
-arbitration, into the tracker's queue counts by way of egress (1H) and into the ingress fill queue
-head (2H). With it, the worst path through the atomic unit is the ALU add, at +15.1 ps (1H) and
-+181.8 ps (2H). Synthesis folds the two sums of each chunk back into one carry chain, so this add
-is the nearest atomic path. Every path through the line buffer has more than +178 ps (1H) and
-+187 ps (2H).
+compares in 16-bit chunks. The worst atomic path is then the ALU add, because synthesis folds the
+two sums of each chunk back into one carry chain. The last run of the request path alone gave
+-95.3 ps (1H) and -125.6 ps (2H), in the APB read decode of the register block. The next step in
+the atomic unit is to register the chunk sums and make the carry select in the merge stage.
 
-Neither build meets the clock before placement yet, and the figures above come from one run of
-the RTL as it stands. Between runs whose RTL changes did not touch the worst paths, the worst slack
-moved by more than 100 ps, so both figures carry that spread.
+Timing work on the full design
+------------------------------
 
-The worst remaining paths are:
+The first full run, on the RTL before the changes below, gave -194.8 ps (1H) and -248.7 ps (2H),
+both in the APB read decode of the register block. Behind it were the tracker's allocation counts
+(-115.5 ps in 1H), the tracker's pass registers (-77.7 ps) and, in 2H only, the back-invalidate
+engine's queue write (-177.5 ps) and its timeout check (-93.9 ps). The cascade retirement, the
+ingress tag release and the read ID lists met the clock in that run, by 328 ps, 702 ps and 357 ps
+in 1H. Each still had a 256-way (or 1,024-way) read feeding a write of the same cycle, so we cut
+them anyway.
 
-- Both: the APB read, from ``apb_paddr`` into the read data register of the register block
-  (-95.3 ps in 1H, -125.6 ps in 2H).
-- The tracker's cascade retirement, from the wake register through the 256-way reads of the
-  claimed and finished flags into the chain links, and the ingress tag release into the
-  tag-in-use bitmap. Both met the clock in this run but missed it by up to 138.5 ps in other runs
-  of nearly the same RTL.
+- Tracker cascade retirement. Each wake port reads the claimed and finished flags and the chain
+  link of its own woken entry in parallel. The cascade then only chooses among those reads, so the
+  flag read no longer selects the index of the link read. The cascade still retires one entry a
+  cycle.
+- Memory ID lists. A pop that leaves entries in its list records the popped entry and does not
+  follow its link in the same cycle. The next cycle reads that link from the register and either
+  writes it into the list head or, on a second pop of the same list, uses it as the head at once.
+  Lookups see the true head in both cases, so one pop a cycle per list is kept.
+- Ingress tags. Every message that leaves the checks sets the bit of its tag. A message whose tag
+  is in flight finds the bit set already, so the 1,024-way lookup no longer feeds the bitmap
+  write. The release gating still uses the lookup, as before.
+- Snoop issue. The window translation now sits in front of the stage register, so the two window
+  adders and the issue queue write are in separate cycles. The latency of a snoop is unchanged.
+- Snoop timer. The send time of the checked slot is read into a register a cycle ahead of the
+  compare, with a send in that cycle forwarded. A timeout is reported one cycle later than before,
+  well within the 128 cycles of lateness that the specification allows.
 
-The next step in the tracker is a registered successor-finished bit per retire port. The next step
-in the atomic unit is to register the chunk sums and make the carry select in the merge stage. The
-clock is not relaxed for these paths.
+No rate changed. With seed 1 the 1H mix runs at 0.998 messages per cycle, the 2H mix at 0.981 and
+0.982 per port, same-line atomics at 0.500 and random-line atomics at 0.971 accepted per cycle (a
+known miss, see the README).
+
+In the last run every path into these registers meets the clock:
+
+======================================================  ============  ============
+Endpoints                                               1H (ps)       2H (ps)
+======================================================  ============  ============
+Tracker wake registers (cascade)                        +244.8        +824.6
+Memory read ID lists                                    +212.5        +173.7
+Ingress tag bitmap and releases                         +715.7        +835.3
+Snoop timer                                             +401.9        +286.8
+Snoop issue stage, from the filter's lock state         +44.0         +87.1
+======================================================  ============  ============
+
+The snoop issue stage is the nearest. Its path now runs from the filter's lock state through the
+set invalidation's accept into the window adders.
+
+Remaining paths
+---------------
+
+The worst endpoints of the last run, grouped by unit:
+
+=========================================================  ============  ============
+Endpoints                                                  1H (ps)       2H (ps)
+=========================================================  ============  ============
+Register block, APB read data                              -295.7        -448.5
+Tracker coherence flags, from the writeback route queue    -357.8        met
+Back-invalidate engine, slot state, tags and free list     -106.6        -98.7
+Tracker pass and snoop registers                           -75.1         -15.3
+Ingress lane slot, from the tracker's writeback route      -49.3         met
+Tracker allocation counts                                  -42.7         -26.9
+Tracker queue counts                                       met           -32.0
+Tracker writeback room and credit                          -23.7         met
+=========================================================  ============  ============
+
+The tracker paths (coherence flags, allocation counts, pass registers, writeback route) have not
+been reworked yet. The engine's slot paths start at the timer's registered slot number and run
+through the engine's 64-way slot reads and its timeout resolution into the slot state, the host
+tag table and the slot free list.
+
+The slack of a path moves a lot between runs whose RTL changes do not touch it. Between the last
+two runs the only change was the snoop timer, yet the tracker's coherence flags went from -45.9 ps
+to -357.8 ps in 1H and the APB read from -75.6 ps to -448.5 ps in 2H. Every figure here carries
+that spread. The clock is not relaxed for any of these paths.
 
 Elaboration
 -----------

@@ -91,12 +91,13 @@ ready low.
 | Protocol model, message level | no violation | 2,079,000 states, no violation | `make model` |
 | Protocol model, pipeline level | no violation | 2,588,044 states, no violation | `make model` |
 | Tracker ordering and single response, 4 entries | proved | bounded to depth 11, no failure (tracker before its coherence logic) | `make formal` |
-| Worst slack at 400 MHz, full size, slow corner, before placement, request path without the filter and engine | 0 ps or more | -95.3 ps (1H), -125.6 ps (2H) | `make synth` |
+| Worst slack at 400 MHz, full size, slow corner, before placement, with the filter and engine, without the bias unit and accelerator port | 0 ps or more | -357.8 ps (1H, 850,652 cells, 126,710 registers, 91 RAM macros), -448.5 ps (2H, 1,045,159 cells, 158,154 registers, 126 RAM macros) | `make synth` |
 
 Rates are measured over 8,192 cycles with seed 1. `make synth` and
-`make model` run outside CI. The synthesis figures were taken on the request
-path with the reworked atomic unit, before the snoop filter and the engine
-were wired in. The unit figures are in the unit notes.
+`make model` run outside CI. The synthesis figures were taken on the whole
+design with the snoop filter and the engine, before the bias unit and the
+accelerator port were wired in (see Implementation, Results). The unit
+figures are in the unit notes.
 
 ## Build and test
 
@@ -151,11 +152,13 @@ versions, are listed in `tools/README.rst`. The test flow is described in
 - A snoop times out up to 128 cycles after `SNOOP_TIMEOUT`, because the engine
   checks one snoop a cycle (stated in the specification).
 - Neither build meets 400 MHz at the slow corner before placement. The last
-  run, on the request path with the reworked atomic unit, gave -95.3 ps (1H)
-  and -125.6 ps (2H), in the APB read decode of the register block. Other
-  paths still failing there are the tracker's cascade retirement, the ingress
-  tag release and the memory channel's read ID lists. The full design with
-  the snoop filter and the engine has not been synthesized yet, and
+  run of the whole design with the snoop filter and the engine gave
+  -357.8 ps (1H), in the tracker's coherence flags, and -448.5 ps (2H), in
+  the APB read decode of the register block. Other failing paths are in the
+  tracker's allocation counts, pass registers and writeback route, and in the
+  engine's slot state after a timeout check. The slack of these paths moves
+  by up to 370 ps between runs whose changes do not touch them. The bias
+  unit and the accelerator port have not been synthesized yet, and
   `rtl/tracker/ak_tracker.sv` is still over 600 lines with its wiring.
 - The formal checks of the tracker are bounded at depth 11, the unbounded
   proof did not converge, and they were not rerun after the tracker gained its
