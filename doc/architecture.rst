@@ -181,6 +181,12 @@ when its predecessor retires and wakes it. A forwarded atomic successor is the
 one exception. Its predecessor's pass left the line with no holder, and it
 takes the line from the atomic unit, so it makes no pass.
 
+An active entry on a device-biased page makes no pass either. It waits in a
+queue of its own, beside the pass queues, and takes a result slot that the
+filter leaves empty in that cycle, with the result of a line that no host
+holds (``PassDone``, no snoop, ``GrantI``, no way). Its steps then run as
+after any pass.
+
 Passes
 ~~~~~~
 
@@ -339,7 +345,7 @@ Reserves
 
    "lane quota", "requests of one lane", "up to ``QUOTA_MAX``, from entries left free beyond ``INT_RESERVE`` and the unused writeback reserves"
    "writeback reserve", "``WR_EVICT`` and ``EVICT`` of one host", "``TRACKERS`` / 8 per host, 32 at full size"
-   "internal", "recalls", "``INT_RESERVE``, and any entry left outside the writeback reserves"
+   "internal", "victim recalls, flip probes and flip recalls", "``INT_RESERVE``, and any entry left outside the writeback reserves"
 
 At full size the writeback reserve is as deep as the host's writeback queue in
 ingress, so every writeback ahead of a snoop response finds an entry. At
@@ -347,3 +353,79 @@ ingress, so every writeback ahead of a snoop response finds an entry. At
 deep, so there a long burst of writebacks waits for reserve entries to retire.
 A recall may share a cycle with a lane 0 request only when two entries outside
 the writeback reserves are free.
+
+Bias
+~~~~
+
+Every lane request except ``WR_EVICT`` and ``EVICT`` is looked up in the bias
+unit in its allocation cycle, beside the line CAM compare, and the answer
+arrives in the link stage. A lane is held while its ``lookup_ready`` is low,
+and an ``RD_S`` or ``RD_E`` also while its ``cacheable_ready`` is low. Internal
+entries are never looked up.
+
+.. csv-table::
+   :header: "Answer", "Link stage"
+   :widths: 16 60
+
+   "``BiasHost``", "links as before"
+   "``BiasDevice``", "links, and marks the entry device-biased, so it makes no pass"
+   "``BiasMiss``", "does not link, and joins the tail of fill list ``result_fill``"
+   "``BiasLocked``", "does not link, and joins the tail of lock list ``result_lock``"
+
+An entry that does not link is treated like a merged writeback by the CAM: it
+becomes no tail and later compares skip it. Unlike a merged writeback it keeps
+its place in the commit order, because it was allocated in that order. Every
+later request to its page waits behind it, but a writeback or an internal
+entry of its line links at once and takes effect first. Neither is a request
+of the commit order, and the waiter's own pass later sees the line as they
+left it.
+
+The eight fill lists and four lock lists are linked lists over one next-entry
+array, with a head, tail and count per list. Up to three entries join in a
+cycle, in age order: a waiter moved from a fill list to a lock list, then lane
+0, then lane 1. The walk picks one list a cycle, round robin among the lists
+whose release bit is high and which are not empty, and presents its head on
+``resolve_*``. The list last presented is skipped, so its head has moved by
+the time it is presented again. One list therefore releases at most one
+waiter every two cycles, and two or more lists together one a cycle. A waiter
+that stays at its head is never presented twice in a row, which keeps it
+clear of the unit's stop rule.
+
+.. csv-table::
+   :header: "List", "Verdict", "Action in the verdict cycle"
+   :widths: 10 24 50
+
+   "fill", "``BiasHost``, ``BiasDevice``", "leaves the list and compares in the CAM on lane 1's port"
+   "fill", "``BiasLocked``", "leaves the list and joins the tail of lock ``verdict_lock``"
+   "fill", "``BiasMiss``", "stays at the head"
+   "lock", "``BiasHost``, ``BiasDevice``", "leaves the list and compares in the CAM on lane 1's port"
+   "lock", "``BiasLocked``", "stays at the head"
+
+Lane 1's slot is kept free in every verdict cycle, so a released waiter
+compares exactly in the cycle of its verdict and links in the next, like a
+new request. The unit keeps a fill buffer or lock catching arrivals for at
+least one cycle after its last waiter left, so a request of the same page
+that links without waiting compares at the earliest one cycle after the
+waiter and finds it in the link-stage bypass. Internal entries wait for a
+slot that no verdict holds, so while one waits the walk presents at most every
+other cycle. Without that, reads parked on two fill lists would retry in
+every slot and starve the probes and recalls of the flip that frees a lock.
+
+Drains and flip entries
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A drain is accepted whenever no snapshot is open. In the handshake cycle every
+valid linked entry whose line lies in ``drain_page`` is marked, together with
+the entries linking in that cycle, and each mark is cleared when its entry
+retires. ``drain_done`` pulses in the first cycle with no mark left. Waiters in
+the bias lists are never linked, so they are never marked.
+
+``TrkIntProbe`` and ``TrkIntFlipInv`` entries take lane 1's slot from the
+internal reserve like a victim recall, which goes first, then flip recalls,
+then probes. They chain on their line and make an ordinary pass. A probe's
+result queues ``held`` for ``probe_done``, one queue per result port, and the
+probe retires. At most eight probes are allocated and not yet answered, so
+these queues never overflow. A flip recall snoops every holder, writes dirty
+data and retires through the retire queue, and ``inv_done`` follows one cycle
+later. A probe is never the target of a writeback merge, because its pass
+snoops no host and could not confirm the writer as the exclusive holder.

@@ -217,6 +217,54 @@ The end empties the cache and marks every outstanding fill stale. No flip
 starts while the clear runs. Write responses carry no address, so a failed
 clear write is logged at the table base.
 
+Memory channels
+---------------
+
+``ak_bias_mem_split`` sends each table read and write to the channel that
+DPA bit 8 of its line selects, as for any line. Each ``ak_mem_channel`` takes
+them through two-entry stages of their own and lets them take turns with the
+tracker's commands when both wait. While the table has nothing to send, the
+tracker keeps one read and one write a cycle.
+
+Table lines use the same ``AxID`` hash as the rest of memory, so a table
+transaction can share an ID with tracker transactions. The memory returns
+responses of one ID in issue order, and the channel sorts each R beat and B
+response as it arrives, ahead of the R queue and the write lists:
+
+- The channel counts every read and every write outstanding per ID, table
+  or tracker (64 counters each way). A response leaves the count one cycle
+  after it arrives, which keeps the response ID off the counters.
+- At issue, a table read or write records its ID and the number of older
+  transactions of that ID still outstanding. That is the count, less a
+  response of the ID counted down in that cycle and one arriving in it.
+- Every response of the ID counts the older number down. The response that
+  finds a table transaction of its ID at 0 belongs to it, and any other goes
+  to the tracker's ID lists as before.
+
+Table reads keep their record in the slot of their fill buffer (8). Table
+writes take any free one of 32 slots per channel, which bounds the table
+writes outstanding on a channel. Tracker responses see no extra cycle.
+
+A table write needs no line buffer read. Its W beat is built in the channel
+from ``wr_byte`` repeated over the line and ``wr_strobe``, with the poison
+flag clear, and takes the same one-cycle step into the W queue as a line
+buffer read, so W stays in AW order.
+
+The split merges table data from the two channels through a queue each, as
+deep as there are fill buffers, so they never fill. Only bit 0 of each table
+byte is kept, which is all the unit reads. Channel 0 goes first. Write
+responses only need counting, so the split adds those of both channels and
+their errors into two counters and hands them on one a cycle.
+
+The channel checker keeps a queue of owners per ID, pushed at issue, and
+compares every sort with it. It also checks the table handshakes, one read
+per fill buffer, that no table response comes without a request, and the
+shape of table W beats. The split's checker checks the routing and that its
+queues never overflow.
+
+A 1 MB clear (16,384 lines) takes about 16,400 cycles at a memory latency of
+48 cycles, close to the one write a cycle of the table port.
+
 Interfaces
 ----------
 
@@ -273,8 +321,9 @@ and table fields), ``clear_start``, ``clear_busy``, ``elog`` (``ElogBiasRead``
 and ``ElogMemWriteErr``, source 3), ``init_done`` (high from the first cycle
 after reset), ``evt_flip`` (event 7), and ``evt_table_read`` and
 ``evt_table_write``, which pulse for every table read and write the memory
-accepts. Whether those count as events 3 and 4 is for the integration to
-decide, and the specification to say.
+port accepts. The register block counts them in events 3 and 4, beside the
+tracker's own reads and writes. A second pulse of an event in one cycle is
+added to the same counter, so none is lost.
 
 What the tracker must do
 ------------------------
@@ -324,6 +373,8 @@ Sizes
    "hot-page entries", "16"
    "recalls per flip", "32"
    "error report queues", "2 x 4"
+   "table reads outstanding", "8 in all"
+   "table writes outstanding", "32 per channel"
 
 Verification
 ------------
@@ -373,6 +424,13 @@ slow corner for 400 MHz with the block's constraints, which give every port
 failing endpoint, in 37,000 cells (6,100 flops) and 13,800 um2, of which
 8,800 um2 are the 32 register-file macros. The worst path runs through the
 hot-page detector's page compare and entry pick.
+
+One memory channel with its table port, synthesized alone in the same way,
+has a worst slack of +189 ps, in the ID lists as before the table port
+was added, and the table sorting has more than +570 ps. The channel grew
+from 6,400 to 8,700 um2 and from 11,500 to 15,100 flops, most of it the
+per-ID counts and the table order slots. The split takes 670 um2 and 1,100
+flops.
 
 Known limits
 ------------

@@ -428,7 +428,8 @@ bursts of one line.
 - DPA bit 8 selects the channel, so lines interleave over the two channels at
   256 bytes.
 - ``AxADDR`` is the DPA of the line with the low 6 bits 0. ``AxLEN`` = 0,
-  ``AxSIZE`` = 6, ``AxBURST`` = INCR, ``WSTRB`` all ones and ``WLAST`` = 1.
+  ``AxSIZE`` = 6, ``AxBURST`` = INCR, ``WSTRB`` all ones (except for a flip's
+  bias table write, see Bias) and ``WLAST`` = 1.
 - ``AxID`` is a hash of the line address ``L = DPA[39:6]``:
   ``L[8:3] ^ L[14:9] ^ L[20:15]``. Every transaction to one line uses one ID, so
   writes to a line complete in issue order.
@@ -620,8 +621,8 @@ testbench's host agent keeps them.
 Bias
 ----
 
-This part is not built yet. Device memory is split into 4 KB pages, each
-host-biased (0) or device-biased (1).
+Device memory is split into 4 KB pages, each host-biased (0) or
+device-biased (1).
 
 - The bias table holds one byte per page in device memory, starting at DPA
   ``BIAS_BASE`` and ``BIAS_SIZE`` MB long. Page p (``DPA[39:12]``) uses the byte
@@ -644,6 +645,12 @@ host-biased (0) or device-biased (1).
   table base for a clear.
 - A flip writes only its page's byte, 1 for device bias and 0 for host bias,
   and is counted by event 7 once its write response has returned.
+- Table reads and writes go out on the memory channels like any other line.
+  A table line uses the channel that its DPA bit 8 selects and the ``AxID``
+  hash of its line address. A flip's write has ``WSTRB`` set for its page's
+  byte only. The table adds at most 8 reads in all and 32 writes per channel
+  to the transactions outstanding on the channels, and it counts in events 3
+  and 4 like any memory read and write.
 - Device-biased pages make no filter pass. A host ``RD_S`` or ``RD_E`` to a
   device-biased page flips the page to host bias first. A page that collects
   ``FLIP_THRESHOLD`` atomics within ``FLIP_WINDOW`` cycles flips to device bias,
@@ -894,8 +901,8 @@ reset.
    "0", "request accepted from host 0"
    "1", "request accepted from host 1 or the accelerator"
    "2", "atomic executed"
-   "3", "memory read issued"
-   "4", "memory write issued"
+   "3", "memory read issued, bias table reads included"
+   "4", "memory write issued, bias table writes included"
    "5", "snoop sent"
    "6", "snoop timeout"
    "7", "bias flip"
