@@ -4,6 +4,7 @@ rtl/pkg/ak_pkg.sv
 -f rtl/buffer/buffer.f
 -f rtl/mem/mem.f
 -f rtl/amo/amo.f
+-f rtl/bias/bias.f
 -f rtl/tracker/tracker.f
 -f rtl/filter/filter.f
 -f rtl/snoop/snoop.f

@@ -3,6 +3,7 @@
 -f rtl/buffer/buffer_chk.f
 -f rtl/mem/mem_chk.f
 -f rtl/amo/amo_chk.f
+-f rtl/bias/bias_chk.f
 -f rtl/tracker/tracker_chk.f
 -f rtl/filter/filter_chk.f
 -f rtl/snoop/snoop_chk.f

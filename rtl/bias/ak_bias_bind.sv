@@ -63,3 +63,22 @@ bind ak_bias_unit ak_bias_unit_chk u_ak_bias_unit_chk (
     .elog_ready        (elog.ready),
     .elog_entry        (elog.entry)
 );
+
+bind ak_bias_mem_split ak_bias_mem_split_chk u_ak_bias_mem_split_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rd_valid         (unit.rd_valid),
+    .rd_ready         (unit.rd_ready),
+    .rd_line          (unit.rd_line),
+    .wr_valid         (unit.wr_valid),
+    .wr_ready         (unit.wr_ready),
+    .wr_line          (unit.wr_line),
+    .channel_rd_valid ({channel1.rd_valid, channel0.rd_valid}),
+    .channel_wr_valid ({channel1.wr_valid, channel0.wr_valid}),
+    .channel_rsp_valid({channel1.rsp_valid, channel0.rsp_valid}),
+    .answer_room      ({answer1_room, answer0_room}),
+    .channel_done     ({channel1.wr_done_valid, channel0.wr_done_valid}),
+    .rsp_valid        (unit.rsp_valid),
+    .wr_done_valid    (unit.wr_done_valid),
+    .wr_done_error    (unit.wr_done_error)
+);

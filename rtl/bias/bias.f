@@ -7,3 +7,4 @@ rtl/bias/ak_bias_decide.sv
 rtl/bias/ak_bias_seq.sv
 rtl/bias/ak_bias_clear.sv
 rtl/bias/ak_bias_unit.sv
+rtl/bias/ak_bias_mem_split.sv

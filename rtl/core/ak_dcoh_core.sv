@@ -145,6 +145,7 @@ module ak_dcoh_core
   logic                 tracker_init_done;
   logic                 idle;
   logic [NumEvents-1:0] events;
+  logic [NumEvents-1:0] extra_events;
   logic [    HOSTS-1:0] host_req_event;
   logic                 lane1_req_event;
   logic                 evt_atomic;
@@ -153,6 +154,12 @@ module ak_dcoh_core
   logic                 evt_snoop_sent;
   logic                 evt_snoop_timeout;
   logic                 evt_filter_corr;
+  logic                 evt_bias_flip;
+  logic                 evt_table_read;
+  logic                 evt_table_write;
+  logic                 bias_init_done;
+  logic                 bias_clear_start;
+  logic                 bias_clear_busy;
 
   // UNIT CONNECTIONS
   ak_alloc_if alloc_lane0 ();
@@ -200,6 +207,11 @@ module ak_dcoh_core
   ak_filter_if filter ();
   ak_snoop_if snoop ();
   ak_setinv_if setinv ();
+  ak_bias_if bias_lookup ();
+  ak_bias_flip_if bias_flip ();
+  ak_bias_mem_if bias_mem ();
+  ak_bias_mem_if bias_mem0 ();
+  ak_bias_mem_if bias_mem1 ();
 
   ak_elog_if elog_ingress0 ();
   ak_elog_if elog_ingress1 ();
@@ -207,6 +219,7 @@ module ak_dcoh_core
   ak_elog_if elog_snoop ();
   ak_elog_if elog_filter ();
   ak_elog_if elog_accel ();
+  ak_elog_if elog_bias ();
 
   // HOST 0
   ak_host_ingress #(
@@ -470,8 +483,8 @@ module ak_dcoh_core
       .snoop_timeout(evt_snoop_timeout)
   );
 
-  // Hosts get credits only once both the tracker and the filter are ready.
-  assign init_done = tracker_init_done && filter.init_done;
+  // Hosts get credits only once the tracker, the filter and the bias unit are ready.
+  assign init_done = tracker_init_done && filter.init_done && bias_init_done;
 
   // TRACKER
   ak_tracker #(
@@ -485,6 +498,8 @@ module ak_dcoh_core
       .alloc1       (alloc_lane1),
       .filter       (filter),
       .snoop        (snoop),
+      .bias         (bias_lookup),
+      .bias_flip    (bias_flip),
       .rd_cmd0      (rd_cmd0),
       .rd_cmd1      (rd_cmd1),
       .wr_cmd0      (wr_cmd0),
@@ -500,6 +515,32 @@ module ak_dcoh_core
       .evt_atomic   (evt_atomic),
       .evt_mem_read (evt_mem_read),
       .evt_mem_write(evt_mem_write)
+  );
+
+  // BIAS UNIT
+  ak_bias_unit u_bias (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .clear_start    (bias_clear_start),
+      .clear_busy     (bias_clear_busy),
+      .bias           (bias_lookup),
+      .flip           (bias_flip),
+      .mem            (bias_mem),
+      .elog           (elog_bias),
+      .init_done      (bias_init_done),
+      .evt_flip       (evt_bias_flip),
+      .evt_table_read (evt_table_read),
+      .evt_table_write(evt_table_write)
+  );
+
+  // Table lines go to the channel of their address like any line
+  ak_bias_mem_split u_bias_mem_split (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .unit    (bias_mem),
+      .channel0(bias_mem0),
+      .channel1(bias_mem1)
   );
 
   // BUFFERS
@@ -564,6 +605,7 @@ module ak_dcoh_core
       .cpl    (mem_cpl0),
       .slot_wr(lbuf_wr_mem0),
       .slot_rd(lbuf_rd_mem0),
+      .bias   (bias_mem0),
       .awid   (mem_awid[0]),
       .awaddr (mem_awaddr[0]),
       .awlen  (mem_awlen[0]),
@@ -608,6 +650,7 @@ module ak_dcoh_core
       .cpl    (mem_cpl1),
       .slot_wr(lbuf_wr_mem1),
       .slot_rd(lbuf_rd_mem1),
+      .bias   (bias_mem1),
       .awid   (mem_awid[1]),
       .awaddr (mem_awaddr[1]),
       .awlen  (mem_awlen[1]),
@@ -652,6 +695,14 @@ module ak_dcoh_core
     events[EvtSnoop] = evt_snoop_sent;
     events[EvtSnoopTimeout] = evt_snoop_timeout;
     events[EvtFilterCorr] = evt_filter_corr;
+    events[EvtBiasFlip] = evt_bias_flip;
+  end
+
+  // Table reads and writes count as memory reads and writes
+  always_comb begin
+    extra_events = '0;
+    extra_events[EvtMemRead] = evt_table_read;
+    extra_events[EvtMemWrite] = evt_table_write;
   end
 
   ak_regs #(
@@ -677,9 +728,13 @@ module ak_dcoh_core
       .elog_snoop   (elog_snoop),
       .elog_filter  (elog_filter),
       .elog_accel   (elog_accel),
+      .elog_bias    (elog_bias),
+      .clear_start  (bias_clear_start),
+      .clear_busy   (bias_clear_busy),
       .init_done    (init_done),
       .idle         (idle),
       .events       (events),
+      .extra_events (extra_events),
       .irq          (irq)
   );
 

@@ -3,9 +3,10 @@ module ak_mem_channel
   import ak_pkg::*;
 #(
     /* verilator lint_off UNUSEDPARAM */  // read by the bound checker only
-    parameter int unsigned CHANNEL  = 0,
+    parameter int unsigned CHANNEL = 0,
     /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned TRACKERS = MaxTrackers
+    parameter int unsigned TRACKERS = MaxTrackers,
+    parameter int unsigned TABLE_WRITES = 32  // table writes kept outstanding
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,9 @@ module ak_mem_channel
     // LINE BUFFER CLIENTS
     ak_lbuf_wr_if.client slot_wr,
     ak_lbuf_rd_if.client slot_rd,
+
+    // BIAS TABLE LINES OF THIS CHANNEL
+    ak_bias_mem_if.memory bias,
 
     // AXI4 WRITE ADDRESS
     output logic [  MemIdWidth-1:0] awid,
@@ -74,6 +78,11 @@ module ak_mem_channel
   localparam int unsigned WriteDataDepth = 4;
   localparam int unsigned WriteDataCountWidth = $clog2(WriteDataDepth + 1);
   localparam int unsigned AheadWidth = EntryWidth + 1;
+  localparam int unsigned NumIds = 2 ** MemIdWidth;
+  localparam int unsigned OrderWidth = EntryWidth + 2;  // older transactions of the same ID
+  localparam int unsigned TableReads = BiasFillBuffers;
+  localparam int unsigned TableWriteWidth = $clog2(TABLE_WRITES);
+  localparam int unsigned ByteWidth = 8;
 
   typedef struct packed {
     logic [MemIdWidth-1:0]    id;
@@ -92,13 +101,31 @@ module ak_mem_channel
   } write_request_t;
 
   typedef struct packed {
+    logic [MemIdWidth-1:0]    id;
+    logic [LineAddrWidth-1:0] line;
+    logic [BiasFillWidth-1:0] fill;
+  } table_read_t;
+
+  typedef struct packed {
+    logic [MemIdWidth-1:0]    id;
+    logic [LineAddrWidth-1:0] line;
+    logic [LineBytes-1:0]     strobe;
+    logic [ByteWidth-1:0]     value;
+  } table_write_t;
+
+  typedef struct packed {
     logic [EntryWidth-1:0] entry;
     logic                  poison;
+    logic                  table_line;
+    logic [LineBytes-1:0]  strobe;
+    logic [ByteWidth-1:0]  value;
   } write_cmd_t;
 
   typedef struct packed {
     logic [LineWidth-1:0] data;
+    logic [LineBytes-1:0] strobe;
     logic                 poison;
+    logic                 table_line;
   } write_beat_t;
 
   typedef struct packed {
@@ -109,10 +136,12 @@ module ak_mem_channel
   } slot_write_t;
 
   typedef struct packed {
-    logic [MemIdWidth-1:0] id;
-    logic [LineWidth-1:0]  data;
-    logic                  poison;
-    logic                  error;
+    logic [MemIdWidth-1:0]    id;
+    logic [LineWidth-1:0]     data;
+    logic                     poison;      // RUSER
+    logic                     error;       // SLVERR or DECERR
+    logic                     table_line;
+    logic [BiasFillWidth-1:0] fill;
   } read_beat_t;
 
   // The channel bit line[2] stays out of the hash because it is constant here.
@@ -137,6 +166,8 @@ module ak_mem_channel
   logic           wr_staged_valid;
   logic           wr_staged_ready;
   logic           ar_push_ready;
+  logic           ar_take_tracker;
+  logic           ar_take_table;
 
   assign rd_push.entry  = rd_cmd.entry;
   assign rd_push.line   = rd_cmd.line;
@@ -155,7 +186,7 @@ module ak_mem_channel
       .push_ready(rd_cmd.ready),
       .push_data (rd_push),
       .pop_valid (rd_staged_valid),
-      .pop_ready (ar_push_ready),
+      .pop_ready (ar_take_tracker),
       .pop_data  (rd_staged),
       .count     (),
       .full      (),
@@ -180,14 +211,85 @@ module ak_mem_channel
       .empty     ()
   );
 
+  // TABLE STAGES
+  table_read_t  table_rd_push;
+  table_read_t  table_rd_staged;
+  logic         table_rd_staged_valid;
+  table_write_t table_wr_push;
+  table_write_t table_wr_staged;
+  logic         table_wr_staged_valid;
+  logic         table_wr_staged_ready;
+
+  assign table_rd_push.id     = id_hash(bias.rd_line);
+  assign table_rd_push.line   = bias.rd_line;
+  assign table_rd_push.fill   = bias.rd_id;
+  assign table_wr_push.id     = id_hash(bias.wr_line);
+  assign table_wr_push.line   = bias.wr_line;
+  assign table_wr_push.strobe = bias.wr_strobe;
+  assign table_wr_push.value  = bias.wr_byte;
+
+  ak_fifo #(
+      .WIDTH     ($bits(table_read_t)),
+      .DEPTH     (CommandStageDepth),
+      .OUTPUT_REG(1'b1)
+  ) u_table_rd_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(bias.rd_valid),
+      .push_ready(bias.rd_ready),
+      .push_data (table_rd_push),
+      .pop_valid (table_rd_staged_valid),
+      .pop_ready (ar_take_table),
+      .pop_data  (table_rd_staged),
+      .count     (),
+      .full      (),
+      .empty     ()
+  );
+
+  ak_fifo #(
+      .WIDTH     ($bits(table_write_t)),
+      .DEPTH     (CommandStageDepth),
+      .OUTPUT_REG(1'b1)
+  ) u_table_wr_stage (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(bias.wr_valid),
+      .push_ready(bias.wr_ready),
+      .push_data (table_wr_push),
+      .pop_valid (table_wr_staged_valid),
+      .pop_ready (table_wr_staged_ready),
+      .pop_data  (table_wr_staged),
+      .count     (),
+      .full      (),
+      .empty     ()
+  );
+
   // READ ADDRESS
+  // Tracker and table reads take turns when both wait.
   address_t ar_push;
   address_t ar_head;
+  logic     ar_pick_table;
+  logic     ar_table_turn_q;
   logic     rd_accept;
+  logic     table_rd_accept;
 
-  assign ar_push.id   = id_hash(rd_staged.line);
-  assign ar_push.line = rd_staged.line;
-  assign rd_accept    = rd_staged_valid && ar_push_ready;
+  assign ar_pick_table   = table_rd_staged_valid && (!rd_staged_valid || ar_table_turn_q);
+  assign ar_push.id      = ar_pick_table ? table_rd_staged.id : id_hash(rd_staged.line);
+  assign ar_push.line    = ar_pick_table ? table_rd_staged.line : rd_staged.line;
+  assign ar_take_tracker = ar_push_ready && !ar_pick_table;
+  assign ar_take_table   = ar_push_ready && ar_pick_table;
+  assign rd_accept       = rd_staged_valid && ar_take_tracker;
+  assign table_rd_accept = table_rd_staged_valid && ar_take_table;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_table_turn_q <= 1'b0;
+    end else if (rd_accept) begin
+      ar_table_turn_q <= 1'b1;
+    end else if (table_rd_accept) begin
+      ar_table_turn_q <= 1'b0;
+    end
+  end
 
   ak_fifo #(
       .WIDTH($bits(address_t)),
@@ -195,7 +297,7 @@ module ak_mem_channel
   ) u_ar_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rd_staged_valid),
+      .push_valid(rd_staged_valid || table_rd_staged_valid),
       .push_ready(ar_push_ready),
       .push_data (ar_push),
       .pop_valid (arvalid),
@@ -212,6 +314,108 @@ module ak_mem_channel
   assign arsize  = BurstSize;
   assign arburst = BurstIncr;
 
+  // READ ORDER
+  // Beats of one ID return in issue order, so a table read owns the beat that
+  // arrives once every older read of its ID has returned. The number of older
+  // reads is taken at issue from a per-ID count of every read outstanding,
+  // and falls with every beat of the ID. Beats are sorted as they arrive,
+  // ahead of the R queue. A beat leaves the per-ID count a cycle later, which
+  // keeps rid off the counters, so the count read at issue has it taken off.
+  logic                                     r_fire;
+  logic                                     r_table;
+  logic                                     r_counted_q;
+  logic [   MemIdWidth-1:0]                 r_counted_id_q;
+  logic [   TableReads-1:0]                 r_table_match;
+  logic [BiasFillWidth-1:0]                 r_table_fill;
+  logic [       NumIds-1:0][OrderWidth-1:0] read_count_q;
+  logic [   TableReads-1:0]                 table_rd_valid_q;
+  logic [   TableReads-1:0][MemIdWidth-1:0] table_rd_id_q;
+  logic [   TableReads-1:0][OrderWidth-1:0] table_rd_older_q;
+  logic [   TableReads-1:0]                 table_rd_first_q;
+  logic [   OrderWidth-1:0]                 table_rd_older;
+
+  assign r_fire = rvalid && rready;
+
+  always_comb begin
+    r_table_fill = '0;
+    for (int slot = 0; slot < TableReads; slot++) begin
+      r_table_match[slot] = table_rd_valid_q[slot] && table_rd_first_q[slot] &&
+          table_rd_id_q[slot] == rid;
+      if (r_table_match[slot]) begin
+        r_table_fill = BiasFillWidth'(slot);
+      end
+    end
+  end
+
+  assign r_table = r_fire && (r_table_match != '0);
+
+  // A beat arriving in the issue cycle is taken off last, to keep rid near
+  // the end of the path.
+  logic [OrderWidth-1:0] table_rd_base;
+  logic                  table_rd_first;
+
+  always_comb begin
+    table_rd_base = read_count_q[table_rd_staged.id];
+    if (r_counted_q && r_counted_id_q == table_rd_staged.id) begin
+      table_rd_base = table_rd_base - 1'b1;
+    end
+    if (r_fire && rid == table_rd_staged.id) begin
+      table_rd_older = table_rd_base - 1'b1;
+      table_rd_first = table_rd_base == OrderWidth'(1);
+    end else begin
+      table_rd_older = table_rd_base;
+      table_rd_first = table_rd_base == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_rd_valid_q <= '0;
+    end else begin
+      for (int slot = 0; slot < TableReads; slot++) begin
+        if (r_table_match[slot] && r_fire) begin
+          table_rd_valid_q[slot] <= 1'b0;
+        end
+      end
+      if (table_rd_accept) begin
+        table_rd_valid_q[table_rd_staged.fill] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < TableReads; slot++) begin
+      if (r_fire && table_rd_valid_q[slot] && !table_rd_first_q[slot] &&
+          table_rd_id_q[slot] == rid) begin
+        table_rd_older_q[slot] <= table_rd_older_q[slot] - 1'b1;
+        table_rd_first_q[slot] <= table_rd_older_q[slot] == OrderWidth'(1);
+      end
+    end
+    if (table_rd_accept) begin
+      table_rd_id_q[table_rd_staged.fill]    <= table_rd_staged.id;
+      table_rd_older_q[table_rd_staged.fill] <= table_rd_older;
+      table_rd_first_q[table_rd_staged.fill] <= table_rd_first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_counted_q  <= 1'b0;
+      read_count_q <= '0;
+    end else begin
+      r_counted_q <= r_fire;
+      for (int id = 0; id < NumIds; id++) begin
+        read_count_q[id] <= read_count_q[id] +
+            OrderWidth'((rd_accept || table_rd_accept) && ar_push.id == MemIdWidth'(id)) -
+            OrderWidth'(r_counted_q && r_counted_id_q == MemIdWidth'(id));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_counted_id_q <= rid;
+  end
+
   // READ LISTS
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
   logic                        read_head_valid;
@@ -223,6 +427,7 @@ module ak_mem_channel
   read_beat_t                  r_push;
   read_beat_t                  r_head;
   logic                        r_head_valid;
+  logic                        r_head_pop;
 
   ak_mem_id_lists #(
       .TRACKERS(TRACKERS)
@@ -241,11 +446,13 @@ module ak_mem_channel
   // READ DATA
   // R beats wait in a two-entry queue so that rready and the ID of the head
   // beat come from flops. The queue fills, and rready falls, while the line
-  // buffer refuses the write.
-  assign r_push.id     = rid;
-  assign r_push.data   = rdata;
-  assign r_push.poison = ruser || rresp != RespOkay;
-  assign r_push.error  = rresp != RespOkay;
+  // buffer refuses the write. A table beat leaves the queue at once.
+  assign r_push.id         = rid;
+  assign r_push.data       = rdata;
+  assign r_push.poison     = ruser;
+  assign r_push.error      = rresp != RespOkay;
+  assign r_push.table_line = r_table_match != '0;
+  assign r_push.fill       = r_table_fill;
 
   ak_fifo #(
       .WIDTH     ($bits(read_beat_t)),
@@ -258,12 +465,32 @@ module ak_mem_channel
       .push_ready(rready),
       .push_data (r_push),
       .pop_valid (r_head_valid),
-      .pop_ready (slot_advance),
+      .pop_ready (r_head_pop),
       .pop_data  (r_head),
       .count     (),
       .full      (),
       .empty     ()
   );
+
+  assign r_head_pop = r_head.table_line || slot_advance;
+
+  // TABLE READ DATA
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bias.rsp_valid <= 1'b0;
+    end else begin
+      bias.rsp_valid <= r_head_valid && r_head.table_line;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_head_valid && r_head.table_line) begin
+      bias.rsp_id     <= r_head.fill;
+      bias.rsp_data   <= r_head.data;
+      bias.rsp_poison <= r_head.poison;
+      bias.rsp_error  <= r_head.error;
+    end
+  end
 
   // SLOT WRITE STAGE
   // The beat takes its entry from the list on its way into this two-entry
@@ -276,10 +503,10 @@ module ak_mem_channel
   logic        slot_written;
 
   assign slot_advance     = slot_push_ready;
-  assign read_pop         = r_head_valid && slot_advance;
+  assign read_pop         = r_head_valid && !r_head.table_line && slot_advance;
   assign slot_push.entry  = read_head_entry;
   assign slot_push.data   = r_head.data;
-  assign slot_push.poison = r_head.poison;
+  assign slot_push.poison = r_head.poison || r_head.error;
   assign slot_push.error  = r_head.error;
   assign slot_written     = slot_valid && slot_wr.ready;
 
@@ -289,7 +516,7 @@ module ak_mem_channel
   ) u_slot_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(r_head_valid),
+      .push_valid(r_head_valid && !r_head.table_line),
       .push_ready(slot_push_ready),
       .push_data (slot_push),
       .pop_valid (slot_valid),
@@ -322,21 +549,52 @@ module ak_mem_channel
   end
 
   // WRITE ADDRESS AND COMMAND
-  address_t   aw_push;
-  address_t   aw_head;
-  logic       aw_push_ready;
-  write_cmd_t wcmd_push;
-  write_cmd_t wcmd_head;
-  logic       wcmd_push_ready;
-  logic       wcmd_head_valid;
-  logic       wr_accept;
+  // Tracker and table writes take turns when both wait. A table write also
+  // needs a free order slot.
+  address_t                         aw_push;
+  address_t                         aw_head;
+  logic                             aw_push_ready;
+  write_cmd_t                       wcmd_push;
+  write_cmd_t                       wcmd_head;
+  logic                             wcmd_push_ready;
+  logic                             wcmd_head_valid;
+  logic                             wr_accept;
+  logic                             table_wr_accept;
+  logic                             table_wr_can;
+  logic                             aw_pick_table;
+  logic                             aw_table_turn_q;
+  logic                             aw_any;
+  logic                             wcmd_take;
+  logic       [   TABLE_WRITES-1:0] table_wr_valid_q;
+  logic                             table_wr_full_q;
+  logic       [TableWriteWidth-1:0] table_wr_free_slot;
 
-  assign aw_push.id       = id_hash(wr_staged.line);
-  assign aw_push.line     = wr_staged.line;
-  assign wcmd_push.entry  = wr_staged.entry;
-  assign wcmd_push.poison = wr_staged.poison;
-  assign wr_staged_ready  = aw_push_ready && wcmd_push_ready;
-  assign wr_accept        = wr_staged_valid && wr_staged_ready;
+  assign table_wr_can          = table_wr_staged_valid && !table_wr_full_q;
+  assign aw_pick_table         = table_wr_can && (!wr_staged_valid || aw_table_turn_q);
+  assign aw_any                = wr_staged_valid || table_wr_can;
+
+  assign aw_push.id            = aw_pick_table ? table_wr_staged.id : id_hash(wr_staged.line);
+  assign aw_push.line          = aw_pick_table ? table_wr_staged.line : wr_staged.line;
+  assign wcmd_push.entry       = wr_staged.entry;
+  assign wcmd_push.poison      = !aw_pick_table && wr_staged.poison;
+  assign wcmd_push.table_line  = aw_pick_table;
+  assign wcmd_push.strobe      = table_wr_staged.strobe;
+  assign wcmd_push.value       = table_wr_staged.value;
+
+  assign wr_staged_ready       = aw_push_ready && wcmd_push_ready && !aw_pick_table;
+  assign table_wr_staged_ready = aw_push_ready && wcmd_push_ready && aw_pick_table;
+  assign wr_accept             = wr_staged_valid && wr_staged_ready;
+  assign table_wr_accept       = table_wr_staged_valid && table_wr_staged_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_table_turn_q <= 1'b0;
+    end else if (wr_accept) begin
+      aw_table_turn_q <= 1'b1;
+    end else if (table_wr_accept) begin
+      aw_table_turn_q <= 1'b0;
+    end
+  end
 
   ak_fifo #(
       .WIDTH($bits(address_t)),
@@ -344,7 +602,7 @@ module ak_mem_channel
   ) u_aw_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(wr_staged_valid && wcmd_push_ready),
+      .push_valid(aw_any && wcmd_push_ready),
       .push_ready(aw_push_ready),
       .push_data (aw_push),
       .pop_valid (awvalid),
@@ -361,11 +619,11 @@ module ak_mem_channel
   ) u_wcmd_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(wr_staged_valid && aw_push_ready),
+      .push_valid(aw_any && aw_push_ready),
       .push_ready(wcmd_push_ready),
       .push_data (wcmd_push),
       .pop_valid (wcmd_head_valid),
-      .pop_ready (slot_rd.req_ready && slot_rd.req_valid),
+      .pop_ready (wcmd_take),
       .pop_data  (wcmd_head),
       .count     (),
       .full      (),
@@ -378,9 +636,114 @@ module ak_mem_channel
   assign awsize  = BurstSize;
   assign awburst = BurstIncr;
 
+  // WRITE ORDER
+  // Write responses are sorted as they arrive, as read beats are, and leave
+  // the per-ID count a cycle later (b_counted_q). A table write needs no
+  // identity, so its order slot is any free one.
+  logic                                    b_fire;
+  logic                                    b_table;
+  logic                                    b_valid_q;
+  logic [  MemIdWidth-1:0]                 b_id_q;
+  logic [TABLE_WRITES-1:0]                 b_table_match;
+  logic [      NumIds-1:0][OrderWidth-1:0] write_count_q;
+  logic                                    b_counted_q;
+  logic [TABLE_WRITES-1:0][MemIdWidth-1:0] table_wr_id_q;
+  logic [TABLE_WRITES-1:0][OrderWidth-1:0] table_wr_older_q;
+  logic [TABLE_WRITES-1:0]                 table_wr_first_q;
+  logic [  OrderWidth-1:0]                 table_wr_older;
+  logic [  OrderWidth-1:0]                 table_wr_base;
+  logic                                    table_wr_first;
+
+  assign b_fire = bvalid && bready;
+
+  always_comb begin
+    for (int slot = 0; slot < TABLE_WRITES; slot++) begin
+      b_table_match[slot] = table_wr_valid_q[slot] && table_wr_first_q[slot] &&
+          table_wr_id_q[slot] == bid;
+    end
+  end
+
+  assign b_table = b_fire && (b_table_match != '0);
+
+  always_comb begin
+    table_wr_free_slot = '0;
+    for (int slot = TABLE_WRITES - 1; slot >= 0; slot--) begin
+      if (!table_wr_valid_q[slot]) begin
+        table_wr_free_slot = TableWriteWidth'(slot);
+      end
+    end
+  end
+
+  always_comb begin
+    table_wr_base = write_count_q[table_wr_staged.id];
+    if (b_counted_q && b_id_q == table_wr_staged.id) begin
+      table_wr_base = table_wr_base - 1'b1;
+    end
+    if (b_fire && bid == table_wr_staged.id) begin
+      table_wr_older = table_wr_base - 1'b1;
+      table_wr_first = table_wr_base == OrderWidth'(1);
+    end else begin
+      table_wr_older = table_wr_base;
+      table_wr_first = table_wr_base == '0;
+    end
+  end
+
+  // The slots-full flag is kept in a flop so that the AND of every slot stays
+  // off the write arbitration and the list append behind it.
+  logic [TABLE_WRITES-1:0] table_wr_valid_next;
+
+  always_comb begin
+    table_wr_valid_next = table_wr_valid_q;
+    for (int slot = 0; slot < TABLE_WRITES; slot++) begin
+      if (b_table_match[slot] && b_fire) begin
+        table_wr_valid_next[slot] = 1'b0;
+      end
+    end
+    if (table_wr_accept) begin
+      table_wr_valid_next[table_wr_free_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_wr_valid_q <= '0;
+      table_wr_full_q  <= 1'b0;
+    end else begin
+      table_wr_valid_q <= table_wr_valid_next;
+      table_wr_full_q  <= table_wr_valid_next == '1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < TABLE_WRITES; slot++) begin
+      if (b_fire && table_wr_valid_q[slot] && !table_wr_first_q[slot] &&
+          table_wr_id_q[slot] == bid) begin
+        table_wr_older_q[slot] <= table_wr_older_q[slot] - 1'b1;
+        table_wr_first_q[slot] <= table_wr_older_q[slot] == OrderWidth'(1);
+      end
+    end
+    if (table_wr_accept) begin
+      table_wr_id_q[table_wr_free_slot]    <= table_wr_staged.id;
+      table_wr_older_q[table_wr_free_slot] <= table_wr_older;
+      table_wr_first_q[table_wr_free_slot] <= table_wr_first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_counted_q   <= 1'b0;
+      write_count_q <= '0;
+    end else begin
+      b_counted_q <= b_fire;
+      for (int id = 0; id < NumIds; id++) begin
+        write_count_q[id] <= write_count_q[id] +
+            OrderWidth'((wr_accept || table_wr_accept) && aw_push.id == MemIdWidth'(id)) -
+            OrderWidth'(b_counted_q && b_id_q == MemIdWidth'(id));
+      end
+    end
+  end
+
   // WRITE LISTS
-  logic                  b_valid_q;
-  logic [MemIdWidth-1:0] b_id_q;
   logic                  b_error_q;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
   logic                  write_head_valid;
@@ -403,11 +766,17 @@ module ak_mem_channel
 
   // SLOT READ FOR W
   // A slot read is started only while the W queue has room for its data, so
-  // the line buffer response is never refused.
+  // the line buffer response is never refused. A table write needs no slot
+  // read and takes the same one-cycle step to the W queue.
   logic        [WriteDataCountWidth-1:0] w_reserved_q;
+  logic                                  w_room;
   logic                                  slot_read_accept;
+  logic                                  table_data_accept;
   logic                                  slot_read_pending_q;
   logic                                  slot_read_poison_q;
+  logic                                  table_data_pending_q;
+  logic        [          LineBytes-1:0] table_strobe_q;
+  logic        [          ByteWidth-1:0] table_value_q;
   logic                                  w_accept;
   write_beat_t                           w_push;
   write_beat_t                           w_head;
@@ -416,25 +785,37 @@ module ak_mem_channel
   logic                                  w_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign slot_rd.req_valid = wcmd_head_valid && w_reserved_q < WriteDataCountWidth'(WriteDataDepth);
+  assign w_room = w_reserved_q < WriteDataCountWidth'(WriteDataDepth);
+  assign slot_rd.req_valid = wcmd_head_valid && !wcmd_head.table_line && w_room;
   assign slot_rd.req_entry = wcmd_head.entry;
   assign slot_read_accept = slot_rd.req_valid && slot_rd.req_ready;
+  assign table_data_accept = wcmd_head_valid && wcmd_head.table_line && w_room;
+  assign wcmd_take = slot_read_accept || table_data_accept;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_read_pending_q <= 1'b0;
-      slot_read_poison_q  <= 1'b0;
+      slot_read_pending_q  <= 1'b0;
+      table_data_pending_q <= 1'b0;
+      slot_read_poison_q   <= 1'b0;
     end else begin
-      slot_read_pending_q <= slot_read_accept;
-      slot_read_poison_q  <= wcmd_head.poison;
+      slot_read_pending_q  <= slot_read_accept;
+      table_data_pending_q <= table_data_accept;
+      slot_read_poison_q   <= wcmd_head.poison;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_data_accept) begin
+      table_strobe_q <= wcmd_head.strobe;
+      table_value_q  <= wcmd_head.value;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       w_reserved_q <= '0;
-    end else if (slot_read_accept != w_accept) begin
-      if (slot_read_accept) begin
+    end else if (wcmd_take != w_accept) begin
+      if (wcmd_take) begin
         w_reserved_q <= w_reserved_q + 1'b1;
       end else begin
         w_reserved_q <= w_reserved_q - 1'b1;
@@ -443,8 +824,10 @@ module ak_mem_channel
   end
 
   // WRITE DATA
-  assign w_push.data   = slot_rd.rsp_data;
-  assign w_push.poison = slot_read_poison_q;
+  assign w_push.data       = table_data_pending_q ? {LineBytes{table_value_q}} : slot_rd.rsp_data;
+  assign w_push.strobe     = table_data_pending_q ? table_strobe_q : '1;
+  assign w_push.poison     = !table_data_pending_q && slot_read_poison_q;
+  assign w_push.table_line = table_data_pending_q;
 
   ak_fifo #(
       .WIDTH($bits(write_beat_t)),
@@ -452,7 +835,7 @@ module ak_mem_channel
   ) u_w_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(slot_read_pending_q),
+      .push_valid(slot_read_pending_q || table_data_pending_q),
       .push_ready(w_push_ready),
       .push_data (w_push),
       .pop_valid (w_head_valid),
@@ -474,7 +857,7 @@ module ak_mem_channel
   assign w_accept  = wvalid && wready;
   assign wdata     = w_head.data;
   assign wuser     = w_head.poison;
-  assign wstrb     = '1;
+  assign wstrb     = w_head.strobe;
   assign wlast     = 1'b1;
 
   always_ff @(posedge clk) begin
@@ -498,12 +881,12 @@ module ak_mem_channel
       b_valid_q <= 1'b0;
     end else begin
       bready    <= 1'b1;
-      b_valid_q <= bvalid && bready;
+      b_valid_q <= b_fire && !b_table;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (bvalid && bready) begin
+    if (b_fire) begin
       b_id_q    <= bid;
       b_error_q <= bresp != RespOkay;
     end
@@ -521,6 +904,21 @@ module ak_mem_channel
     if (b_valid_q) begin
       cpl.wr_entry <= write_head_entry;
       cpl.wr_error <= b_error_q;
+    end
+  end
+
+  // TABLE WRITE RESPONSE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bias.wr_done_valid <= 1'b0;
+    end else begin
+      bias.wr_done_valid <= b_table;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_table) begin
+      bias.wr_done_error <= bresp != RespOkay;
     end
   end
 

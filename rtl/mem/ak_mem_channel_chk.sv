@@ -2,8 +2,9 @@
 module ak_mem_channel_chk
   import ak_pkg::*;
 #(
-    parameter int unsigned CHANNEL  = 0,
-    parameter int unsigned TRACKERS = MaxTrackers
+    parameter int unsigned CHANNEL = 0,
+    parameter int unsigned TRACKERS = MaxTrackers,
+    parameter int unsigned TABLE_WRITES = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,6 +35,22 @@ module ak_mem_channel_chk
     input logic                  slot_rd_req_ready,
     input logic [EntryWidth-1:0] slot_rd_req_entry,
     input logic                  slot_rd_rsp_valid,
+
+    // BIAS TABLE PORT
+    input logic                     bias_rd_valid,
+    input logic                     bias_rd_ready,
+    input logic [LineAddrWidth-1:0] bias_rd_line,
+    input logic [BiasFillWidth-1:0] bias_rd_id,
+    input logic                     bias_rsp_valid,
+    input logic [BiasFillWidth-1:0] bias_rsp_id,
+    input logic                     bias_rsp_poison,
+    input logic                     bias_rsp_error,
+    input logic                     bias_wr_valid,
+    input logic                     bias_wr_ready,
+    input logic [LineAddrWidth-1:0] bias_wr_line,
+    input logic [    LineBytes-1:0] bias_wr_strobe,
+    input logic [              7:0] bias_wr_byte,
+    input logic                     bias_wr_done_valid,
 
     // AXI4
     input logic [  MemIdWidth-1:0] awid,
@@ -75,10 +92,25 @@ module ak_mem_channel_chk
     input logic write_pop,
     input logic slot_read_pending,
     input logic w_push_ready,
-    input logic [EntryWidth:0] aw_ahead
+    input logic [EntryWidth:0] aw_ahead,
+    input logic w_table,
+
+    // ORDER SORTING
+    input logic                       rd_accept,
+    input logic                       table_rd_accept,
+    input logic [     MemIdWidth-1:0] ar_push_id,
+    input logic                       r_table,
+    input logic [BiasFillBuffers-1:0] r_table_match,
+    input logic                       wr_accept,
+    input logic                       table_wr_accept,
+    input logic [     MemIdWidth-1:0] aw_push_id,
+    input logic                       b_table,
+    input logic [   TABLE_WRITES-1:0] b_table_match,
+    input logic [   TABLE_WRITES-1:0] table_wr_busy
 );
 
   localparam int unsigned CountWidth = EntryWidth + 2;
+  localparam int unsigned NumIds = 2 ** MemIdWidth;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the hash covers address bits 26 to 9
   function automatic logic [MemIdWidth-1:0] line_hash(input logic [MemAddrWidth-1:0] address);
@@ -135,8 +167,13 @@ module ak_mem_channel_chk
   else $error("ak_mem_channel: AR is not one aligned 64-byte INCR beat");
 
   a_w_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wlast && wstrb == '1)
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wlast && (w_table || wstrb == '1))
   else $error("ak_mem_channel: W is not a full last beat");
+
+  a_w_table_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wvalid && w_table |-> !wuser && wdata == {LineBytes{wdata[7:0]}})
+  else $error("ak_mem_channel: table write poisoned or not one byte value");
 
   a_r_single_beat :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> rlast)
@@ -297,6 +334,140 @@ module ak_mem_channel_chk
   a_w_room :
   assert property (@(posedge clk) disable iff (!rst_n) slot_read_pending |-> w_push_ready)
   else $error("ak_mem_channel: slot read data arrived with the W queue full");
+
+  // BIAS TABLE PORT
+  a_table_rd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bias_rd_valid && !bias_rd_ready |=> bias_rd_valid && $stable(
+      {bias_rd_line, bias_rd_id}
+  ))
+  else $error("ak_mem_channel: table read dropped or changed before ready");
+
+  a_table_wr_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bias_wr_valid && !bias_wr_ready |=> bias_wr_valid && $stable(
+      {bias_wr_line, bias_wr_strobe, bias_wr_byte}
+  ))
+  else $error("ak_mem_channel: table write dropped or changed before ready");
+
+  a_table_rd_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bias_rd_valid |-> bias_rd_line[2] == CHANNEL[0])
+  else $error("ak_mem_channel: table read for the other channel");
+
+  a_table_wr_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bias_wr_valid |-> bias_wr_line[2] == CHANNEL[0])
+  else $error("ak_mem_channel: table write for the other channel");
+
+  a_table_valids_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {bias_rsp_valid, bias_wr_done_valid}
+  ))
+  else $error("ak_mem_channel: table response valid unknown");
+
+  a_table_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) bias_rsp_valid |-> !$isunknown(
+      {bias_rsp_id, bias_rsp_poison, bias_rsp_error}
+  ))
+  else $error("ak_mem_channel: table response unknown");
+
+  // One read per fill id is outstanding, from the port handshake to its data.
+  logic [BiasFillBuffers-1:0] table_read_busy_q;
+  logic [       EntryWidth:0] table_writes_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_read_busy_q <= '0;
+      table_writes_q    <= '0;
+    end else begin
+      if (bias_rsp_valid) begin
+        table_read_busy_q[bias_rsp_id] <= 1'b0;
+      end
+      if (bias_rd_valid && bias_rd_ready) begin
+        table_read_busy_q[bias_rd_id] <= 1'b1;
+      end
+      table_writes_q <= table_writes_q + (EntryWidth + 1)'(bias_wr_valid && bias_wr_ready) -
+          (EntryWidth + 1)'(bias_wr_done_valid);
+    end
+  end
+
+  a_table_rd_fill_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bias_rd_valid && bias_rd_ready |-> !table_read_busy_q[bias_rd_id])
+  else $error("ak_mem_channel: second table read for one fill id");
+
+  a_table_rsp_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bias_rsp_valid |-> table_read_busy_q[bias_rsp_id])
+  else $error("ak_mem_channel: table data for a fill id with no read outstanding");
+
+  a_table_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) bias_wr_done_valid |-> table_writes_q != '0)
+  else $error("ak_mem_channel: table write response with no table write outstanding");
+
+  a_table_wr_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) table_wr_accept |-> table_wr_busy != '1)
+  else $error("ak_mem_channel: table write issued with every order slot busy");
+
+  a_r_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(r_table_match))
+  else $error("ak_mem_channel: two table reads claim one beat");
+
+  a_b_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(b_table_match))
+  else $error("ak_mem_channel: two table writes claim one response");
+
+  a_one_ar_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_accept && table_rd_accept))
+  else $error("ak_mem_channel: tracker and table read issued in one cycle");
+
+  a_one_aw_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_accept && table_wr_accept))
+  else $error("ak_mem_channel: tracker and table write issued in one cycle");
+
+  // Reference order of every ID, kept as queues of owners (1 for a table
+  // line), which the response sorting must match.
+  bit read_owner_q [NumIds][$];
+  bit write_owner_q[NumIds][$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int id = 0; id < NumIds; id++) begin
+        read_owner_q[id].delete();
+        write_owner_q[id].delete();
+      end
+    end else begin
+      if (rvalid && rready) begin
+        if (read_owner_q[rid].size() == 0) begin
+          $error("ak_mem_channel: R beat on ID %0d with no read outstanding", rid);
+        end else begin
+          if (read_owner_q[rid][0] != r_table) begin
+            $error("ak_mem_channel: R beat on ID %0d given to the %s", rid,
+                   r_table ? "table" : "tracker");
+          end
+          read_owner_q[rid].pop_front();
+        end
+      end
+      if (rd_accept || table_rd_accept) begin
+        read_owner_q[ar_push_id].push_back(table_rd_accept);
+      end
+      if (bvalid && bready) begin
+        if (write_owner_q[bid].size() == 0) begin
+          $error("ak_mem_channel: B on ID %0d with no write outstanding", bid);
+        end else begin
+          if (write_owner_q[bid][0] != b_table) begin
+            $error("ak_mem_channel: B on ID %0d given to the %s", bid,
+                   b_table ? "table" : "tracker");
+          end
+          write_owner_q[bid].pop_front();
+        end
+      end
+      if (wr_accept || table_wr_accept) begin
+        write_owner_q[aw_push_id].push_back(table_wr_accept);
+      end
+    end
+  end
 
   // AW AHEAD OF W
   // At most the queued write commands and the W beats in flight can have

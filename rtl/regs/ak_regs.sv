@@ -31,10 +31,16 @@ module ak_regs
     ak_elog_if.log elog_snoop,
     ak_elog_if.log elog_filter,
     ak_elog_if.log elog_accel,
+    ak_elog_if.log elog_bias,
+
+    // BIAS TABLE CLEAR
+    output logic clear_start,
+    input  logic clear_busy,
 
     input logic                 init_done,
     input logic                 idle,
     input logic [NumEvents-1:0] events,
+    input logic [NumEvents-1:0] extra_events, // a second pulse of an event in the same cycle
 
     output logic irq
 );
@@ -82,7 +88,7 @@ module ak_regs
   localparam int unsigned NumWindows = 3;
   localparam int unsigned ElogDepth = 32;
   localparam int unsigned ElogCountWidth = $clog2(ElogDepth + 1);
-  localparam int unsigned NumElogPorts = 6;
+  localparam int unsigned NumElogPorts = 7;
   localparam int unsigned NumSources = 3;
 
   localparam logic [EntryWidth:0] QuotaReset = (EntryWidth + 1)'(TRACKERS);
@@ -104,17 +110,30 @@ module ak_regs
   } elog_record_t;
 
   // APB DECODE
+  // Every transfer takes one wait state. The address is held in flops from
+  // the setup phase and the read data is muxed from them in the wait state,
+  // because a mux from the port does not fit in the cycle after its input delay.
   logic                    access_setup;
+  logic                    access_wait;
   logic                    write_access;
   logic                    read_access;
   logic [ApbAddrWidth-1:0] word_addr;
+  logic                    misaligned_q;
   logic                    addr_mapped;
   logic [ApbDataWidth-1:0] read_value;
+  logic                    ready_q;
 
   assign access_setup = psel && !penable;
-  assign word_addr = {paddr[ApbAddrWidth-1:2], 2'b00};
+  assign access_wait  = psel && penable && !ready_q;
   assign write_access = psel && penable && pwrite && pready && !pslverr;
-  assign read_access = psel && penable && !pwrite;
+  assign read_access  = psel && penable && !pwrite && pready;
+
+  always_ff @(posedge clk) begin
+    if (access_setup) begin
+      word_addr    <= {paddr[ApbAddrWidth-1:2], 2'b00};
+      misaligned_q <= paddr[1:0] != 2'b00;
+    end
+  end
 
   // CONFIGURATION STATE
   logic                                                 enable_q;
@@ -149,6 +168,7 @@ module ak_regs
   elog_entry_t                                          taken_entry;
 
   assign report_valid = {
+    elog_bias.valid,
     elog_accel.valid,
     elog_filter.valid,
     elog_snoop.valid,
@@ -157,6 +177,7 @@ module ak_regs
     elog_ingress0.valid
   };
   assign report_entry = {
+    elog_bias.entry,
     elog_accel.entry,
     elog_filter.entry,
     elog_snoop.entry,
@@ -165,6 +186,7 @@ module ak_regs
     elog_ingress0.entry
   };
   assign report_lost = {
+    elog_bias.lost,
     elog_accel.lost,
     elog_filter.lost,
     elog_snoop.lost,
@@ -194,6 +216,7 @@ module ak_regs
   assign elog_snoop.ready = report_grant[3];
   assign elog_filter.ready = report_grant[4];
   assign elog_accel.ready = report_grant[5];
+  assign elog_bias.ready = report_grant[6];
 
   // ERROR LOG FIFO
   logic                              log_push_ready;
@@ -354,23 +377,123 @@ module ak_regs
   // CYCLE AND EVENT COUNTERS
   // The clear takes effect a cycle after the write, which keeps the address
   // decode off the counter carry chains. A read set up in that cycle sees 0.
-  logic event_clear_q;
+  logic                 event_clear_q;
+  logic [NumEvents-1:0] extra_events_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cycle_q       <= '0;
-      event_clear_q <= 1'b0;
-      event_count_q <= '0;
+      cycle_q        <= '0;
+      event_clear_q  <= 1'b0;
+      extra_events_q <= '0;
+      event_count_q  <= '0;
     end else begin
-      cycle_q       <= cycle_q + CycleWidth'(1);
-      event_clear_q <= write_access && word_addr == AddrEventClear && pwdata[0];
+      cycle_q        <= cycle_q + CycleWidth'(1);
+      event_clear_q  <= write_access && word_addr == AddrEventClear && pwdata[0];
+      extra_events_q <= extra_events;
       for (int counter = 0; counter < NumEvents; counter++) begin
         if (event_clear_q) begin
           event_count_q[counter] <= '0;
-        end else if (events[counter]) begin
-          event_count_q[counter] <= event_count_q[counter] + 32'd1;
+        end else if (events[counter] || extra_events_q[counter]) begin
+          event_count_q[counter] <= event_count_q[counter] +
+              32'(events[counter]) + 32'(extra_events_q[counter]);
         end
       end
+    end
+  end
+
+  // READ SELECT
+  // The address is decoded into a one-hot select in the setup phase, so the
+  // read mux in the wait state is a flat AND-OR of the register fields.
+  localparam int unsigned SelId = 0;
+  localparam int unsigned SelVersion = 1;
+  localparam int unsigned SelCtrl = 2;
+  localparam int unsigned SelStatus = 3;
+  localparam int unsigned SelIrqStatus = 4;
+  localparam int unsigned SelIrqEnable = 5;
+  localparam int unsigned SelQuotaMax0 = 6;
+  localparam int unsigned SelQuotaMax1 = 7;
+  localparam int unsigned SelQuotaMin0 = 8;
+  localparam int unsigned SelQuotaMin1 = 9;
+  localparam int unsigned SelIntReserve = 10;
+  localparam int unsigned SelSnoopTimeout = 11;
+  localparam int unsigned SelQuarantine = 12;
+  localparam int unsigned SelFlipThreshold = 13;
+  localparam int unsigned SelFlipWindow = 14;
+  localparam int unsigned SelBiasBase = 15;
+  localparam int unsigned SelBiasSize = 16;
+  localparam int unsigned SelBiasClear = 17;
+  localparam int unsigned SelPartWays0 = 18;
+  localparam int unsigned SelPartWays1 = 19;
+  localparam int unsigned SelPartWaysShared = 20;
+  localparam int unsigned SelContain = 21;
+  localparam int unsigned SelContainMask = 22;
+  localparam int unsigned SelElogStatus = 23;
+  localparam int unsigned SelElogHead = 24;
+  localparam int unsigned SelElogAddrLo = 25;
+  localparam int unsigned SelElogAddrHi = 26;
+  localparam int unsigned SelElogCycle = 27;
+  localparam int unsigned SelElogPop = 28;
+  localparam int unsigned SelElogSticky = 29;
+  localparam int unsigned SelEventClear = 30;
+  localparam int unsigned NumSingleSelects = 31;
+  localparam int unsigned SelWindow = 31;
+  localparam int unsigned SelEvent = 32;
+  localparam int unsigned NumSelects = 33;
+
+  localparam logic [ApbAddrWidth-1:0] SingleAddr[NumSingleSelects] = '{
+      AddrId,
+      AddrVersion,
+      AddrCtrl,
+      AddrStatus,
+      AddrIrqStatus,
+      AddrIrqEnable,
+      AddrQuotaMax0,
+      AddrQuotaMax1,
+      AddrQuotaMin0,
+      AddrQuotaMin1,
+      AddrIntReserve,
+      AddrSnoopTimeout,
+      AddrQuarantine,
+      AddrFlipThreshold,
+      AddrFlipWindow,
+      AddrBiasBase,
+      AddrBiasSize,
+      AddrBiasClear,
+      AddrPartWays0,
+      AddrPartWays1,
+      AddrPartWaysShared,
+      AddrContain,
+      AddrContainMask,
+      AddrElogStatus,
+      AddrElogHead,
+      AddrElogAddrLo,
+      AddrElogAddrHi,
+      AddrElogCycle,
+      AddrElogPop,
+      AddrElogSticky,
+      AddrEventClear
+  };
+
+  logic [ApbAddrWidth-1:0]                   setup_addr;
+  logic [  NumSelects-1:0]                   read_select;
+  logic [  NumSelects-1:0]                   read_select_q;
+  logic [  NumSelects-1:0][ApbDataWidth-1:0] read_field;
+
+  assign setup_addr = {paddr[ApbAddrWidth-1:2], 2'b00};
+
+  always_comb begin
+    for (int select = 0; select < NumSingleSelects; select++) begin
+      read_select[select] = setup_addr == SingleAddr[select];
+    end
+    read_select[SelWindow] = setup_addr >= AddrWindowBase &&
+        setup_addr < AddrWindowBase + ApbAddrWidth'(16 * NumWindows);
+    read_select[SelEvent] = setup_addr >= AddrEventBase &&
+        setup_addr < AddrEventBase + ApbAddrWidth'(4 * EventSlots);
+  end
+
+  always_ff @(posedge clk) begin
+    if (access_setup) begin
+      read_select_q <= read_select;
     end
   end
 
@@ -381,97 +504,87 @@ module ak_regs
   logic    [ 1:0] window_index;
   window_t        window_read;
 
-  assign event_index  = word_addr[6:2];
+  assign event_index = word_addr[6:2];
   assign event_read   = (32'(event_index) < NumEvents && !event_clear_q) ?
       event_count_q[event_index] : '0;
   assign window_index = word_addr[5:4] - 2'd2;
-  assign window_read  = (32'(window_index) < NumWindows) ? window_q[window_index] : '0;
+  assign window_read = (32'(window_index) < NumWindows) ? window_q[window_index] : '0;
 
   always_comb begin
-    read_value  = '0;
-    addr_mapped = 1'b1;
-    unique case (word_addr)
-      AddrId: read_value = IdValue;
-      AddrVersion: begin
-        read_value[7:0]  = VersionMinor;
-        read_value[15:8] = VersionMajor;
-        read_value[16]   = (HOSTS == 2);
-        read_value[17]   = HAS_ACCEL;
-      end
-      AddrCtrl: read_value[0] = enable_q;
-      AddrStatus: begin
-        read_value[0] = init_done;
-        read_value[1] = enable_q && init_done;
-        read_value[2] = idle;
-      end
-      AddrIrqStatus: read_value[NumIrqBits-1:0] = irq_status_q;
-      AddrIrqEnable: read_value[NumIrqBits-1:0] = irq_enable_q;
-      AddrQuotaMax0: read_value[EntryWidth:0] = quota_max_q[0];
-      AddrQuotaMax1: read_value[EntryWidth:0] = quota_max_q[1];
-      AddrQuotaMin0: read_value[EntryWidth:0] = quota_min_q[0];
-      AddrQuotaMin1: read_value[EntryWidth:0] = quota_min_q[1];
-      AddrIntReserve: read_value[EntryWidth:0] = reserve_q;
-      AddrSnoopTimeout: read_value[23:0] = snoop_timeout_q;
-      AddrQuarantine: read_value[7:0] = quarantine_q;
-      AddrFlipThreshold: read_value[7:0] = flip_threshold_q;
-      AddrFlipWindow: read_value[15:0] = flip_window_q;
-      AddrBiasBase: read_value[DpaGranuleWidth-1:0] = bias_base_q;
-      AddrBiasSize: read_value[DpaGranuleWidth-1:0] = bias_size_q;
-      // No table clear can run before the bias unit exists, so it reads idle
-      AddrBiasClear: read_value = '0;
-      AddrPartWays0: read_value[15:0] = part_ways_q[0];
-      AddrPartWays1: read_value[15:0] = part_ways_q[1];
-      AddrPartWaysShared: read_value[15:0] = part_ways_shared_q;
-      AddrContain: read_value[NumSources-1:0] = contain_q;
-      AddrContainMask: read_value[NumErrClasses-1:0] = contain_mask_q;
-      AddrElogStatus: begin
-        read_value[5:0]  = 6'(log_count);
-        read_value[15:8] = overflow_q;
-      end
-      AddrElogHead: begin
-        if (log_pop_valid) begin
-          read_value[ErrClassWidth-1:0] = log_head.class_id;
-          read_value[9:8] = log_head.source;
-          read_value[16+:HostTagWidth] = log_head.tag;
-        end
-      end
-      AddrElogAddrLo: read_value = log_pop_valid ? log_head.addr[31:0] : '0;
-      AddrElogAddrHi:
-      read_value[HostAddrWidth-33:0] = log_pop_valid ? log_head.addr[HostAddrWidth-1:32] : '0;
-      AddrElogCycle: read_value = log_pop_valid ? log_head.cycle : '0;
-      AddrElogPop: read_value = '0;
-      AddrElogSticky: read_value[NumErrClasses-1:0] = sticky_q;
-      AddrEventClear: read_value = '0;
-      default: begin
-        if (word_addr >= AddrWindowBase &&
-            word_addr < AddrWindowBase + ApbAddrWidth'(16 * NumWindows)) begin
-          unique case (word_addr[3:2])
-            2'd0: read_value[HostGranuleWidth-1:0] = window_read.host_base;
-            2'd1: read_value[DpaGranuleWidth-1:0] = window_read.size;
-            2'd2: read_value[DpaGranuleWidth-1:0] = window_read.dpa_base;
-            default: read_value[0] = window_read.valid;
-          endcase
-        end else if (word_addr >= AddrEventBase &&
-                     word_addr < AddrEventBase + ApbAddrWidth'(4 * EventSlots)) begin
-          read_value = event_read;
-        end else begin
-          addr_mapped = 1'b0;
-        end
-      end
+    read_field = '0;
+    read_field[SelId] = IdValue;
+    read_field[SelVersion][7:0] = VersionMinor;
+    read_field[SelVersion][15:8] = VersionMajor;
+    read_field[SelVersion][16] = (HOSTS == 2);
+    read_field[SelVersion][17] = HAS_ACCEL;
+    read_field[SelCtrl][0] = enable_q;
+    read_field[SelStatus][0] = init_done;
+    read_field[SelStatus][1] = enable_q && init_done;
+    read_field[SelStatus][2] = idle;
+    read_field[SelIrqStatus][NumIrqBits-1:0] = irq_status_q;
+    read_field[SelIrqEnable][NumIrqBits-1:0] = irq_enable_q;
+    read_field[SelQuotaMax0][EntryWidth:0] = quota_max_q[0];
+    read_field[SelQuotaMax1][EntryWidth:0] = quota_max_q[1];
+    read_field[SelQuotaMin0][EntryWidth:0] = quota_min_q[0];
+    read_field[SelQuotaMin1][EntryWidth:0] = quota_min_q[1];
+    read_field[SelIntReserve][EntryWidth:0] = reserve_q;
+    read_field[SelSnoopTimeout][23:0] = snoop_timeout_q;
+    read_field[SelQuarantine][7:0] = quarantine_q;
+    read_field[SelFlipThreshold][7:0] = flip_threshold_q;
+    read_field[SelFlipWindow][15:0] = flip_window_q;
+    read_field[SelBiasBase][DpaGranuleWidth-1:0] = bias_base_q;
+    read_field[SelBiasSize][DpaGranuleWidth-1:0] = bias_size_q;
+    read_field[SelBiasClear][0] = clear_busy;
+    read_field[SelPartWays0][15:0] = part_ways_q[0];
+    read_field[SelPartWays1][15:0] = part_ways_q[1];
+    read_field[SelPartWaysShared][15:0] = part_ways_shared_q;
+    read_field[SelContain][NumSources-1:0] = contain_q;
+    read_field[SelContainMask][NumErrClasses-1:0] = contain_mask_q;
+    read_field[SelElogStatus][5:0] = 6'(log_count);
+    read_field[SelElogStatus][15:8] = overflow_q;
+    if (log_pop_valid) begin
+      read_field[SelElogHead][ErrClassWidth-1:0] = log_head.class_id;
+      read_field[SelElogHead][9:8] = log_head.source;
+      read_field[SelElogHead][16+:HostTagWidth] = log_head.tag;
+      read_field[SelElogAddrLo] = log_head.addr[31:0];
+      read_field[SelElogAddrHi][HostAddrWidth-33:0] = log_head.addr[HostAddrWidth-1:32];
+      read_field[SelElogCycle] = log_head.cycle;
+    end
+    read_field[SelElogSticky][NumErrClasses-1:0] = sticky_q;
+
+    // Write-only registers read 0
+    read_field[SelElogPop] = '0;
+    read_field[SelEventClear] = '0;
+
+    unique case (word_addr[3:2])
+      2'd0: read_field[SelWindow][HostGranuleWidth-1:0] = window_read.host_base;
+      2'd1: read_field[SelWindow][DpaGranuleWidth-1:0] = window_read.size;
+      2'd2: read_field[SelWindow][DpaGranuleWidth-1:0] = window_read.dpa_base;
+      default: read_field[SelWindow][0] = window_read.valid;
     endcase
+    read_field[SelEvent] = event_read;
   end
 
+  always_comb begin
+    read_value = '0;
+    for (int select = 0; select < NumSelects; select++) begin
+      read_value = read_value | (read_field[select] & {ApbDataWidth{read_select_q[select]}});
+    end
+  end
+
+  assign addr_mapped = read_select_q != '0;
+
   // APB RESPONSE
-  // Read data is captured in the setup phase, so the access phase needs no wait state.
+  // Read data and the error are captured in the wait state and returned
+  // with PREADY in the next cycle.
   logic [ApbDataWidth-1:0] read_data_q;
   logic                    error_q;
-  logic                    ready_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q <= access_wait;
     end
   end
 
@@ -479,15 +592,18 @@ module ak_regs
     if (!rst_n) begin
       read_data_q <= '0;
       error_q     <= 1'b0;
-    end else if (access_setup) begin
-      read_data_q <= (pwrite || !addr_mapped || (paddr[1:0] != 2'b00)) ? '0 : read_value;
-      error_q     <= !addr_mapped || (paddr[1:0] != 2'b00);
+    end else if (access_wait) begin
+      read_data_q <= (pwrite || !addr_mapped || misaligned_q) ? '0 : read_value;
+      error_q     <= !addr_mapped || misaligned_q;
     end
   end
 
-  assign pready  = ready_q;
-  assign prdata  = read_access ? read_data_q : '0;
+  assign pready = ready_q;
+  assign prdata = read_access ? read_data_q : '0;
   assign pslverr = psel && penable && ready_q && error_q;
+
+  // BIAS TABLE CLEAR
+  assign clear_start = write_access && word_addr == AddrBiasClear && pwdata[0];
 
   // CONFIGURATION OUT
   always_comb begin

@@ -16,6 +16,7 @@ bind ak_regs ak_regs_chk u_regs_chk (
     .report_take (report_take),
     .report_class(taken_entry.class_id),
     .events      (events),
+    .extra_events(extra_events_q),
     .event_clear (event_clear_q),
     .event_count (event_count_q)
 );

@@ -20,6 +20,7 @@ module ak_regs_chk
     input logic                              report_take,
     input elog_class_e                       report_class,
     input logic        [NumEvents-1:0]       events,
+    input logic        [NumEvents-1:0]       extra_events,
     input logic                              event_clear,
     input logic        [NumEvents-1:0][31:0] event_count
 );
@@ -49,11 +50,18 @@ module ak_regs_chk
   assert_error_only_in_access :
   assert property (p_error_only_in_access);
 
-  property p_no_wait_state;
-    @(posedge clk) disable iff (!rst_n) (psel && penable) |-> pready;
+  // Every transfer has exactly one wait state.
+  property p_one_wait_state;
+    @(posedge clk) disable iff (!rst_n) (psel && !penable) |=> !pready ##1 pready;
   endproperty
-  assert_no_wait_state :
-  assert property (p_no_wait_state);
+  assert_one_wait_state :
+  assert property (p_one_wait_state);
+
+  property p_ready_only_in_access;
+    @(posedge clk) disable iff (!rst_n) pready |-> (psel && penable);
+  endproperty
+  assert_ready_only_in_access :
+  assert property (p_ready_only_in_access);
 
   property p_write_returns_zero;
     @(posedge clk) disable iff (!rst_n) (psel && penable && pwrite) |-> (prdata == '0);
@@ -89,7 +97,7 @@ module ak_regs_chk
   for (genvar event_index = 0; event_index < NumEvents; event_index++) begin : g_event
     property p_event_counts;
       @(posedge clk) disable iff (!rst_n) !event_clear |=> event_count[event_index] == $past(
-          event_count[event_index] + 32'(events[event_index])
+          event_count[event_index] + 32'(events[event_index]) + 32'(extra_events[event_index])
       );
     endproperty
     assert_event_counts :

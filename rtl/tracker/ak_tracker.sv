@@ -15,6 +15,9 @@ module ak_tracker
     ak_filter_if.tracker filter,
     ak_snoop_if.tracker  snoop,
 
+    ak_bias_if.tracker      bias,
+    ak_bias_flip_if.tracker bias_flip,
+
     ak_mem_cmd_if.tracker rd_cmd0,
     ak_mem_cmd_if.tracker rd_cmd1,
     ak_mem_cmd_if.tracker wr_cmd0,
@@ -44,14 +47,9 @@ module ak_tracker
   localparam int unsigned WritebackReserve = TRACKERS / 8;
 
   // LANE SIGNALS
-  logic       [      NumLanes-1:0]                 lane_valid;
-  alloc_req_t [      NumLanes-1:0]                 lane_req;
-  logic       [      NumLanes-1:0]                 lane_ready;
-  logic       [      NumLanes-1:0]                 lane_ready_writeback;
   logic       [      NumLanes-1:0]                 alloc_fire;
   alloc_req_t [      NumLanes-1:0]                 alloc_req;
   pool_e      [      NumLanes-1:0]                 alloc_pool;
-  logic       [      NumLanes-1:0][CountWidth-1:0] lane_count;
   logic       [      NumLanes-1:0]                 fill_valid;
   logic       [      NumLanes-1:0][EntryWidth-1:0] fill_entry;
 
@@ -63,29 +61,16 @@ module ak_tracker
   logic       [NumMemChannels-1:0][EntryWidth-1:0] write_done_entry;
   logic       [NumMemChannels-1:0]                 write_done_error;
 
-  assign lane_valid[0] = alloc0.valid;
-  assign lane_valid[1] = alloc1.valid;
-  assign lane_req[0] = alloc0.req;
-  assign lane_req[1] = alloc1.req;
-  assign fill_valid[0] = alloc0.fill_valid;
-  assign fill_valid[1] = alloc1.fill_valid;
-  assign fill_entry[0] = alloc0.fill_entry;
-  assign fill_entry[1] = alloc1.fill_entry;
+  assign fill_valid       = {alloc1.fill_valid, alloc0.fill_valid};
+  assign fill_entry       = {alloc1.fill_entry, alloc0.fill_entry};
 
-  assign cpl_read_valid[0] = cpl0.rd_valid;
-  assign cpl_read_valid[1] = cpl1.rd_valid;
-  assign cpl_read_entry[0] = cpl0.rd_entry;
-  assign cpl_read_entry[1] = cpl1.rd_entry;
-  assign cpl_read_poison[0] = cpl0.rd_poison;
-  assign cpl_read_poison[1] = cpl1.rd_poison;
-  assign cpl_read_error[0] = cpl0.rd_error;
-  assign cpl_read_error[1] = cpl1.rd_error;
-  assign write_done_valid[0] = cpl0.wr_valid;
-  assign write_done_valid[1] = cpl1.wr_valid;
-  assign write_done_entry[0] = cpl0.wr_entry;
-  assign write_done_entry[1] = cpl1.wr_entry;
-  assign write_done_error[0] = cpl0.wr_error;
-  assign write_done_error[1] = cpl1.wr_error;
+  assign cpl_read_valid   = {cpl1.rd_valid, cpl0.rd_valid};
+  assign cpl_read_entry   = {cpl1.rd_entry, cpl0.rd_entry};
+  assign cpl_read_poison  = {cpl1.rd_poison, cpl0.rd_poison};
+  assign cpl_read_error   = {cpl1.rd_error, cpl0.rd_error};
+  assign write_done_valid = {cpl1.wr_valid, cpl0.wr_valid};
+  assign write_done_entry = {cpl1.wr_entry, cpl0.wr_entry};
+  assign write_done_error = {cpl1.wr_error, cpl0.wr_error};
 
   // ENTRY STATE
   logic         [TRACKERS-1:0]                    entry_valid;
@@ -100,7 +85,6 @@ module ak_tracker
   pool_e        [TRACKERS-1:0]                    entry_pool;
   logic         [TRACKERS-1:0][   EntryWidth-1:0] entry_next;
   alloc_req_t   [TRACKERS-1:0]                    entry_req;
-  logic         [TRACKERS-1:0][LineAddrWidth-1:0] entry_line;
 
   logic         [TRACKERS-1:0]                    entry_pass_wait;
   logic         [TRACKERS-1:0]                    entry_passed;
@@ -121,7 +105,6 @@ module ak_tracker
   logic         [NumHosts-1:0][     TRACKERS-1:0] merge_open;
 
   // ALLOCATION AND CHAINS
-  logic       [      NumLanes-1:0]                 offer_valid;
   logic       [      NumLanes-1:0][EntryWidth-1:0] offer_entry;
   logic       [    CountWidth-1:0]                 free_count;
   logic       [      NumLanes-1:0]                 writeback_room;
@@ -131,6 +114,7 @@ module ak_tracker
   logic       [   FilterWayWidth-1:0]              recall_way;
   logic       [       EntryWidth-1:0]              recall_waiter;
   logic                                            recall_take;
+  logic                                            internal_take;
 
   logic       [      NumLanes-1:0]                 stage_valid;
   logic       [      NumLanes-1:0][EntryWidth-1:0] stage_entry;
@@ -146,13 +130,17 @@ module ak_tracker
   logic       [      NumLanes-1:0][EntryWidth-1:0] link_prev;
   logic                                            link_pair;
 
+  // BIAS
+  logic       [    NumLanes-1:0] cam_fire;
+  alloc_req_t [    NumLanes-1:0] cam_req;
+  logic       [NumHeadPorts-1:0] head_device;
+
   // QUEUES
   logic [   NumPushPorts-1:0]                    push_valid;
   logic [   NumPushPorts-1:0][   QueueWidth-1:0] push_queue;
   logic [   NumPushPorts-1:0][   EntryWidth-1:0] push_entry;
-  logic [      NumQueues-1:0]                    queue_valid;
-  logic [      NumQueues-1:0][   EntryWidth-1:0] queue_entry;
-  logic [      NumQueues-1:0]                    queue_pop;
+  logic                                          retire_queue_valid;
+  logic [     EntryWidth-1:0]                    retire_queue_entry;
 
   logic [NumCohPushPorts-1:0]                    coh_push_valid;
   logic [NumCohPushPorts-1:0][CohQueueWidth-1:0] coh_push_queue;
@@ -198,7 +186,6 @@ module ak_tracker
   logic           [FilterResultPorts-1:0]                        stale_pass_valid;
   logic           [FilterResultPorts-1:0][       EntryWidth-1:0] stale_pass_entry;
   logic           [FilterResultPorts-1:0][       FilterWays-1:0] entry_busy;
-  logic           [FilterResultPorts-1:0][       FilterWays-1:0] recall_busy;
 
   logic                                         done_valid;
   snoop_done_t                                  done;
@@ -226,89 +213,56 @@ module ak_tracker
   logic [NumMemChannels-1:0]                 read_pop_valid;
   logic [NumMemChannels-1:0][EntryWidth-1:0] read_pop_entry;
 
-  // ALLOCATION
-  ak_tracker_alloc #(
+  // INTAKE
+  ak_tracker_intake #(
       .TRACKERS         (TRACKERS),
       .HOSTS            (HOSTS),
       .WRITEBACK_RESERVE(WritebackReserve)
-  ) u_alloc (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cfg                 (cfg),
-      .lane_valid          (lane_valid),
-      .lane_req            (lane_req),
-      .lane_ready          (lane_ready),
-      .lane_ready_writeback(lane_ready_writeback),
-      .writeback_room      (writeback_room),
-      .recall_valid        (recall_valid),
-      .recall_req          (recall_req),
-      .recall_take         (recall_take),
-      .offer_valid         (offer_valid),
-      .free_count          (free_count),
-      .retire_valid        (retire_valid),
-      .retire_entry        (retire_entry),
-      .entry_pool          (entry_pool),
-      .alloc_fire          (alloc_fire),
-      .alloc_req           (alloc_req),
-      .alloc_pool          (alloc_pool),
-      .lane_count          (lane_count),
-      .init_done           (init_done)
+  ) u_intake (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .alloc0        (alloc0),
+      .alloc1        (alloc1),
+      .bias          (bias),
+      .bias_flip     (bias_flip),
+      .writeback_room(writeback_room),
+      .alloc_fire    (alloc_fire),
+      .alloc_req     (alloc_req),
+      .alloc_pool    (alloc_pool),
+      .offer_entry   (offer_entry),
+      .free_count    (free_count),
+      .init_done     (init_done),
+      .recall_valid  (recall_valid),
+      .recall_req    (recall_req),
+      .recall_take   (recall_take),
+      .internal_take (internal_take),
+      .transparent   (transparent),
+      .cam_fire      (cam_fire),
+      .cam_req       (cam_req),
+      .stage_valid   (stage_valid),
+      .stage_entry   (stage_entry),
+      .stage_member  (stage_member),
+      .stage_pair    (stage_pair),
+      .first_head    (first_head),
+      .link_valid    (link_valid),
+      .link_entry    (link_entry),
+      .link_head     (link_head),
+      .link_prev     (link_prev),
+      .link_pair     (link_pair),
+      .head_entry    (activate_entry),
+      .head_device   (head_device),
+      .entry_valid   (entry_valid),
+      .entry_tail    (entry_tail),
+      .entry_req     (entry_req),
+      .entry_pool    (entry_pool),
+      .result        (result),
+      .result_done   (result_done),
+      .retire_valid  (retire_valid),
+      .retire_entry  (retire_entry)
   );
 
-  assign alloc0.ready           = lane_ready[0];
-  assign alloc1.ready           = lane_ready[1];
-  assign alloc0.ready_writeback = lane_ready_writeback[0];
-  assign alloc1.ready_writeback = lane_ready_writeback[1];
-  assign alloc0.entry           = offer_entry[0];
-  assign alloc1.entry           = offer_entry[1];
-  assign idle                   = free_count == CountWidth'(TRACKERS);
-
-  ak_tracker_free_list #(
-      .TRACKERS   (TRACKERS),
-      .NUM_RELEASE(NumRetirePorts)
-  ) u_free_list (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .take         (alloc_fire),
-      .offer_valid  (offer_valid),
-      .offer_entry  (offer_entry),
-      .release_valid(retire_valid),
-      .release_entry(retire_entry),
-      .free_count   (free_count)
-  );
-
-  ak_tracker_cam #(
-      .TRACKERS  (TRACKERS),
-      .NUM_RETIRE(NumRetirePorts)
-  ) u_cam (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .alloc_fire  (alloc_fire),
-      .alloc_entry (offer_entry),
-      .alloc_line  ({alloc_req[1].line, alloc_req[0].line}),
-      .entry_valid (entry_valid),
-      .entry_tail  (entry_tail),
-      .entry_line  (entry_line),
-      .retire_valid(retire_valid),
-      .retire_entry(retire_entry),
-      .transparent (transparent),
-      .stage_valid (stage_valid),
-      .stage_entry (stage_entry),
-      .stage_member(stage_member),
-      .stage_pair  (stage_pair),
-      .first_head  (first_head),
-      .link_valid  (link_valid),
-      .link_entry  (link_entry),
-      .link_head   (link_head),
-      .link_prev   (link_prev),
-      .link_pair   (link_pair)
-  );
-
-  always_comb begin
-    for (int entry = 0; entry < TRACKERS; entry++) begin
-      entry_line[entry] = entry_req[entry].line;
-    end
-  end
+  assign idle = free_count == CountWidth'(TRACKERS);
 
   ak_tracker_entries #(
       .TRACKERS  (TRACKERS),
@@ -361,8 +315,8 @@ module ak_tracker
   ) u_writeback (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .alloc_fire          (alloc_fire),
-      .alloc_req           (alloc_req),
+      .alloc_fire          (cam_fire),
+      .alloc_req           (cam_req),
       .room                (writeback_room),
       .stage_valid         (stage_valid),
       .stage_entry         (stage_entry),
@@ -494,13 +448,6 @@ module ak_tracker
       .merge_done_entry(merge_done_entry)
   );
 
-  // The busy answer comes from registered state only.
-  always_comb begin
-    for (int port = 0; port < FilterResultPorts; port++) begin
-      filter.busy_ways[port] = entry_busy[port] | recall_busy[port];
-    end
-  end
-
   // PASSES
   ak_tracker_pass #(
       .TRACKERS(TRACKERS),
@@ -516,10 +463,14 @@ module ak_tracker
       .queue_pop          (coh_queue_pop[FilterBanks-1:0]),
       .head_valid         (activate_valid),
       .head_entry         (activate_entry),
+      .head_device        (head_device),
       .head_bypass        (pass_bypass),
-      .snoop_queue_valid  (coh_queue_valid[NumCohQueues-1:QueueSnoop]),
-      .snoop_queue_entry  (coh_queue_entry[NumCohQueues-1:QueueSnoop]),
-      .snoop_queue_pop    (coh_queue_pop[NumCohQueues-1:QueueSnoop]),
+      .device_valid       (coh_queue_valid[QueueDevice]),
+      .device_entry       (coh_queue_entry[QueueDevice]),
+      .device_pop         (coh_queue_pop[QueueDevice]),
+      .snoop_queue_valid  (coh_queue_valid[QueueDevice-1:QueueSnoop]),
+      .snoop_queue_entry  (coh_queue_entry[QueueDevice-1:QueueSnoop]),
+      .snoop_queue_pop    (coh_queue_pop[QueueDevice-1:QueueSnoop]),
       .pass_valid         (filter.pass_valid),
       .pass               (filter.pass),
       .pass_ready         (filter.pass_ready),
@@ -546,7 +497,8 @@ module ak_tracker
       .recall_way         (recall_way),
       .recall_waiter      (recall_waiter),
       .recall_take        (recall_take),
-      .recall_busy        (recall_busy)
+      .entry_busy         (entry_busy),
+      .busy_ways          (filter.busy_ways)
   );
 
   // SCHEDULING
@@ -570,8 +522,8 @@ module ak_tracker
       .amo_issue_poison  (amo.issue.line_poison),
       .response_fire     (response_sent_q),
       .response_entry    (response_sent_entry_q),
-      .retire_queue_valid(queue_valid[QueueRetire]),
-      .retire_queue_entry(queue_entry[QueueRetire]),
+      .retire_queue_valid(retire_queue_valid),
+      .retire_queue_entry(retire_queue_entry),
       .retire_queue_pop  (retire_queue_pop),
       .entry_head        (entry_head),
       .entry_next_valid  (entry_next_valid),
@@ -592,6 +544,7 @@ module ak_tracker
       .activate_valid    (activate_valid),
       .activate_entry    (activate_entry),
       .pass_bypass       (pass_bypass),
+      .head_device       (head_device),
       .finish_valid      (finish_valid),
       .finish_entry      (finish_entry),
       .claim_valid       (claim_valid),
@@ -647,21 +600,6 @@ module ak_tracker
 
   ak_tracker_queues #(
       .TRACKERS  (TRACKERS),
-      .NUM_QUEUES(NumQueues),
-      .NUM_PUSH  (NumPushPorts)
-  ) u_queues (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid),
-      .push_queue(push_queue),
-      .push_entry(push_entry),
-      .pop_valid (queue_valid),
-      .pop_entry (queue_entry),
-      .pop_ready (queue_pop)
-  );
-
-  ak_tracker_queues #(
-      .TRACKERS  (TRACKERS),
       .NUM_QUEUES(NumCohQueues),
       .NUM_PUSH  (NumCohPushPorts)
   ) u_coh_queues (
@@ -675,16 +613,10 @@ module ak_tracker
       .pop_ready (coh_queue_pop)
   );
 
-  // ISSUE
-  logic [NumQueues-1:0]                 issue_pop;
-  logic [ NumLanes-1:0]                 stale_answer_valid;
-  logic [ NumLanes-1:0][EntryWidth-1:0] stale_answer_entry;
-  logic [NumMemChannels-1:0] read_fire;
-  logic [NumMemChannels-1:0] write_fire;
-
-  ak_tracker_issue #(
+  // ISSUE, RESPONSES AND ERROR LOG
+  ak_tracker_output #(
       .TRACKERS(TRACKERS)
-  ) u_issue (
+  ) u_output (
       .clk                (clk),
       .rst_n              (rst_n),
       .entry_req          (entry_req),
@@ -693,22 +625,28 @@ module ak_tracker
       .entry_grant        (entry_grant),
       .entry_stale        (entry_stale),
       .entry_dropped      (entry_dropped),
-      .queue_valid        (queue_valid),
-      .queue_entry        (queue_entry),
-      .queue_pop          (issue_pop),
+      .push_valid         (push_valid),
+      .push_queue         (push_queue),
+      .push_entry         (push_entry),
+      .retire_queue_valid (retire_queue_valid),
+      .retire_queue_entry (retire_queue_entry),
+      .retire_queue_pop   (retire_queue_pop),
       .rd_cmd0            (rd_cmd0),
       .rd_cmd1            (rd_cmd1),
       .wr_cmd0            (wr_cmd0),
       .wr_cmd1            (wr_cmd1),
       .cpl_read_valid     (cpl_read_valid),
       .cpl_read_entry     (cpl_read_entry),
+      .cpl_read_poison    (cpl_read_poison),
+      .cpl_read_error     (cpl_read_error),
+      .write_done_valid   (write_done_valid),
+      .write_done_entry   (write_done_entry),
+      .write_done_error   (write_done_error),
       .read_done_valid    (read_done_valid),
       .read_done_entry    (read_done_entry),
       .read_issue_valid   (read_issue_valid),
       .read_pop_valid     (read_pop_valid),
       .read_pop_entry     (read_pop_entry),
-      .read_fire          (read_fire),
-      .write_fire         (write_fire),
       .amo                (amo),
       .forward_valid      (forward_valid),
       .forward_entry      (forward_entry),
@@ -719,46 +657,14 @@ module ak_tracker
       .rsp1               (rsp1),
       .response_sent      (response_sent_q),
       .response_sent_entry(response_sent_entry_q),
-      .stale_log_valid    (stale_answer_valid),
-      .stale_log_entry    (stale_answer_entry)
-  );
-
-  always_comb begin
-    queue_pop = issue_pop;
-    queue_pop[QueueRetire] = retire_queue_pop;
-  end
-
-  // ERROR LOG AND EVENTS
-  logic [NumLanes-1:0] stale_route_valid;
-
-  assign stale_route_valid = route_valid & route_stale;
-
-  ak_tracker_elog #(
-      .TRACKERS(TRACKERS)
-  ) u_elog (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .entry_req        (entry_req),
-      .read_done_valid  (cpl_read_valid),
-      .read_done_entry  (cpl_read_entry),
-      .read_done_poison (cpl_read_poison),
-      .read_done_error  (cpl_read_error),
-      .write_done_valid (write_done_valid),
-      .write_done_entry (write_done_entry),
-      .write_done_error (write_done_error),
-      .stale_route_valid(stale_route_valid),
-      .stale_route_entry(route_writer),
-      .stale_pass_valid (stale_pass_valid),
-      .stale_pass_entry (stale_pass_entry),
-      .stale_answer_valid(stale_answer_valid),
-      .stale_answer_entry(stale_answer_entry),
-      .elog             (elog),
-      .read_fire        (read_fire),
-      .write_fire       (write_fire),
-      .amo_fire         (amo_fire),
-      .evt_atomic       (evt_atomic),
-      .evt_mem_read     (evt_mem_read),
-      .evt_mem_write    (evt_mem_write)
+      .stale_route_valid  (route_valid & route_stale),
+      .stale_route_entry  (route_writer),
+      .stale_pass_valid   (stale_pass_valid),
+      .stale_pass_entry   (stale_pass_entry),
+      .elog               (elog),
+      .evt_atomic         (evt_atomic),
+      .evt_mem_read       (evt_mem_read),
+      .evt_mem_write      (evt_mem_write)
   );
 
 endmodule

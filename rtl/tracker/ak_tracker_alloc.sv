@@ -19,6 +19,8 @@ module ak_tracker_alloc
     output logic       [NumLanes-1:0] lane_ready,
     output logic       [NumLanes-1:0] lane_ready_writeback,
     input  logic       [NumLanes-1:0] writeback_room,
+    input  logic       [NumLanes-1:0] bias_ready,      // the bias unit takes the lane's lookup
+    input  logic                      slot_hold,       // lane 1's slot links a released waiter
 
     // RECALLS
     input  logic       recall_valid,
@@ -213,8 +215,10 @@ module ak_tracker_alloc
   end
 
   // RECALL SLOT
-  // A victim recall takes lane 1's entry and CAM port for one cycle.
-  assign recall_take = init_done_q && recall_valid && recall_room_q && offer_valid[NumLanes-1];
+  // An internal entry takes lane 1's entry and CAM port for one cycle,
+  // unless a released bias waiter holds the CAM port in that cycle.
+  assign recall_take = init_done_q && recall_valid && recall_room_q && offer_valid[NumLanes-1] &&
+      !slot_hold;
 
   // LANE TURNS
   // A single entry left above the reserves goes to the lane whose turn it
@@ -227,14 +231,22 @@ module ak_tracker_alloc
   logic [NumLanes-1:0] request_valid;
   logic                turn_q;  // lane that may take the last entry
 
+  logic [NumLanes-1:0] slot_free;
+
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      logic slot_free;
-      slot_free = !(lane == NumLanes - 1 && recall_take);
-      lane_allowed[lane] = init_done_q && offer_valid[lane] && lane_room_q[lane] &&
-          !none_left_q[lane] && slot_free;
+      slot_free[lane] = !(lane == NumLanes - 1 && (recall_take || slot_hold));
       lane_ready_writeback[lane] = init_done_q && offer_valid[lane] && writeback_room_q[lane] &&
-          writeback_room[lane] && slot_free;
+          writeback_room[lane] && slot_free[lane];
+    end
+  end
+
+  // The bias term looks at the lane's request, so it stays out of the
+  // writeback ready above.
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      lane_allowed[lane] = init_done_q && offer_valid[lane] && lane_room_q[lane] &&
+          !none_left_q[lane] && slot_free[lane] && bias_ready[lane];
       request_valid[lane] = lane_valid[lane] && !is_writeback(lane_req[lane].op);
     end
     for (int lane = 0; lane < NumLanes; lane++) begin

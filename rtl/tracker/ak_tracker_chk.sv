@@ -6,7 +6,8 @@ module ak_tracker_chk
     parameter  int unsigned HOSTS             = NumHosts,
     parameter  int unsigned WRITEBACK_RESERVE = 32,
     localparam int unsigned IndexWidth        = $clog2(TRACKERS),
-    localparam int unsigned CountWidth        = EntryWidth + 1
+    localparam int unsigned CountWidth        = EntryWidth + 1,
+    localparam int unsigned BiasLists         = BiasFillBuffers + BiasLocks
 ) (
     input logic clk,
     input logic rst_n,
@@ -116,6 +117,41 @@ module ak_tracker_chk
     input logic        elog_ready,
     input elog_entry_t elog_entry,
 
+    // BIAS
+    input logic       [NumLanes-1:0] bias_lookup_valid,
+    input logic       [NumLanes-1:0] bias_lookup_ready,
+    input logic       [NumLanes-1:0] bias_cacheable_ready,
+    input logic       [NumLanes-1:0] bias_lookup_cacheable,
+    input logic       [NumLanes-1:0] bias_lane_ready,
+    input logic                      slot_hold,
+    input logic       [NumLanes-1:0] stage_wait,
+    input alloc_req_t [TRACKERS-1:0] entry_req,
+    input logic       [TRACKERS-1:0] entry_linked,
+
+    input logic [BiasLists-1:0][CountWidth-1:0] list_count,
+    input logic [BiasLists-1:0][EntryWidth-1:0] list_head,
+    input logic [BiasFillBuffers-1:0]           fill_release,
+    input logic [      BiasLocks-1:0]           lock_release,
+    input logic                                 resolve_valid,
+    input logic                                 resolve_on_lock,
+    input logic [  BiasFillWidth-1:0]           resolve_fill,
+    input logic [  BiasLockWidth-1:0]           resolve_lock,
+    input logic                                 release_link,
+    input logic [     EntryWidth-1:0]           release_entry,
+
+    input logic                drain_valid,
+    input logic                drain_ready,
+    input logic                drain_done,
+    input logic                drain_active,
+    input logic [TRACKERS-1:0] drain_member,
+
+    input logic                       internal_take,
+    input logic                       victim_take,
+    input logic                       probe_ready,
+    input logic                       inv_ready,
+    input logic [ProbeCountWidth-1:0] probe_count,
+    input logic                       probe_done_valid,
+
     input logic idle
 );
 
@@ -200,10 +236,20 @@ module ak_tracker_chk
   logic [NumLanes-1:0] passed_over;
   logic [NumLanes-1:0] passed_over_q;
 
+  // A lane held by the bias unit or by a waiter link leaves its turn unused,
+  // and the turn then passes on, as it does for a lane with no request.
+  logic [NumLanes-1:0] lane_held;
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      lane_held[lane] = !bias_lane_ready[lane] || (lane == NumLanes - 1 && slot_hold);
+    end
+  end
+
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       passed_over[lane] = request_valid[lane] && !lane_ready[lane] && offer_valid[lane] &&
-          !recall_take && lane_count[lane] < quota_seen_q[lane] &&
+          !recall_take && !lane_held[lane] && lane_count[lane] < quota_seen_q[lane] &&
           (CountWidth + 2)'(free_count) > held_back + (CountWidth + 2)'(reserve_seen_q) &&
           request_fire[1-lane];
     end
@@ -214,7 +260,7 @@ module ak_tracker_chk
       passed_over_q <= '0;
     end else begin
       for (int lane = 0; lane < NumLanes; lane++) begin
-        if (request_fire[lane]) begin
+        if (request_fire[lane] || lane_held[lane]) begin
           passed_over_q[lane] <= 1'b0;
         end else if (passed_over[lane]) begin
           passed_over_q[lane] <= 1'b1;
@@ -613,5 +659,94 @@ module ak_tracker_chk
       elog_valid && !elog_ready |=> elog_valid && $stable(
       elog_entry
   ));
+
+  // BIAS LOOKUPS
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_bias_lane
+    lookup_while_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bias_lookup_valid[lane] |->
+        bias_lookup_ready[lane] && (bias_cacheable_ready[lane] || !bias_lookup_cacheable[lane]));
+
+    lookup_on_allocation :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bias_lookup_valid[lane] |-> alloc_fire[lane] && !is_writeback(lane_req[lane].op));
+
+    waiter_not_linked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_wait[lane] |-> !link_valid[lane]);
+  end
+
+  verdict_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_hold |-> !alloc_fire[NumLanes-1] && !lane_ready[NumLanes-1] &&
+      !lane_ready_writeback[NumLanes-1]);
+
+  // WAITER LISTS
+  logic [CountWidth+$clog2(BiasLists)-1:0] waiters;
+
+  always_comb begin
+    waiters = '0;
+    for (int list = 0; list < BiasLists; list++) begin
+      waiters = waiters + (CountWidth + $clog2(BiasLists))'(list_count[list]);
+    end
+  end
+
+  waiters_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      waiters <= (CountWidth + $clog2(BiasLists))'(TRACKERS));
+
+  resolve_released_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resolve_valid |->
+      (resolve_on_lock ? lock_release[resolve_lock] : fill_release[resolve_fill]) &&
+      (resolve_on_lock ? list_count[BiasFillBuffers+int'(resolve_lock)] :
+          list_count[resolve_fill]) != '0);
+
+  resolve_unlinked_waiter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resolve_valid |->
+      entry_valid[IndexWidth'(list_head[resolve_on_lock ? BiasFillBuffers + int'(resolve_lock) :
+          int'(resolve_fill)])] &&
+      !entry_linked[IndexWidth'(list_head[resolve_on_lock ? BiasFillBuffers + int'(resolve_lock) :
+          int'(resolve_fill)])]);
+
+  release_unlinked_waiter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_link |->
+      entry_valid[IndexWidth'(release_entry)] && !entry_linked[IndexWidth'(release_entry)] &&
+      !is_writeback(entry_req[IndexWidth'(release_entry)].op) &&
+      !is_internal(entry_req[IndexWidth'(release_entry)].op));
+
+  // DRAIN
+  drain_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> drain_active ##1 !drain_done);
+
+  drain_held_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_valid && !drain_ready |=> drain_valid);
+
+  drain_members_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (drain_member & ~entry_valid) == '0);
+
+  // FLIP ENTRIES
+  internal_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({victim_take, probe_ready, inv_ready}) &&
+      internal_take == (victim_take || probe_ready || inv_ready));
+
+  probe_answers_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_count <= ProbeCountWidth'(ProbeSlots));
+
+  probe_answer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_done_valid |-> probe_count != '0);
+
+  for (genvar port = 0; port < NumRetirePorts; port++) begin : g_flip_retire
+    if (port != RetireQueuePort) begin : g_other_port
+      flip_recall_on_retire_queue :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          retire_valid[port] |->
+          !is_internal(entry_req[IndexWidth'(retire_entry[port])].op));
+    end
+  end
 
 endmodule

@@ -20,7 +20,13 @@ module ak_tracker_pass
     // Head events may skip an empty pass queue.
     input  logic [NumHeadPorts-1:0]                 head_valid,
     input  logic [NumHeadPorts-1:0][EntryWidth-1:0] head_entry,
+    input  logic [NumHeadPorts-1:0]                 head_device,
     output logic [NumHeadPorts-1:0]                 head_bypass,
+
+    // DEVICE-BIASED ENTRIES
+    input  logic                  device_valid,
+    input  logic [EntryWidth-1:0] device_entry,
+    output logic                  device_pop,
 
     // SNOOP QUEUES
     input  logic [NumSnoopQueues-1:0]                 snoop_queue_valid,
@@ -64,7 +70,10 @@ module ak_tracker_pass
     output logic [       EntryWidth-1:0] recall_waiter,
     input  logic                         recall_take,
 
-    output logic [FilterResultPorts-1:0][FilterWays-1:0] recall_busy  // ways of pending recalls
+    // BUSY WAYS
+    // The answer comes from registered state only.
+    input  logic [FilterResultPorts-1:0][FilterWays-1:0] entry_busy,
+    output logic [FilterResultPorts-1:0][FilterWays-1:0] busy_ways
 );
 
   localparam int unsigned IndexWidth = $clog2(TRACKERS);
@@ -154,7 +163,8 @@ module ak_tracker_pass
       alloc_req_t                 req;
       req  = entry_req[IndexWidth'(head_entry[port])];
       bank = req.line[FilterBankWidth-1:0];
-      if (head_valid[port] && !queue_valid[bank] && bank_free[bank] && !bank_bypass[bank]) begin
+      if (head_valid[port] && !head_device[port] && !queue_valid[bank] && bank_free[bank] &&
+          !bank_bypass[bank]) begin
         bank_bypass[bank] = 1'b1;
         bypass_pass[bank] = make_pass(head_entry[port], req);
         head_bypass[port] = 1'b1;
@@ -202,8 +212,25 @@ module ak_tracker_pass
   logic [FilterResultPorts-1:0] victim_taken;
   logic [ RecallCountWidth-1:0] recall_count_q;
 
-  assign result_valid = filter_result_valid;
-  assign result       = filter_result;
+  // An entry on a device-biased page takes a result slot that the filter
+  // leaves empty, with a result as for a line that no host holds.
+  always_comb begin
+    result_valid = filter_result_valid;
+    result       = filter_result;
+    device_pop   = 1'b0;
+    for (int port = FilterResultPorts - 1; port >= 0; port--) begin
+      if (device_valid && !filter_result_valid[port]) begin
+        device_pop = 1'b1;
+        result_valid = filter_result_valid;
+        result = filter_result;
+        result_valid[port] = 1'b1;
+        result[port] = '0;
+        result[port].entry = device_entry;
+        result[port].status = PassDone;
+        result[port].grant = GrantI;
+      end
+    end
+  end
 
   // A victim that finds the recall list full is refused like a full set.
   always_comb begin
@@ -291,6 +318,8 @@ module ak_tracker_pass
     recall_waiter     = recall_q[recall_head_q].waiter;
   end
 
+  logic [FilterResultPorts-1:0][FilterWays-1:0] recall_busy;  // ways of pending recalls
+
   always_comb begin
     for (int port = 0; port < FilterResultPorts; port++) begin
       recall_busy[port] = '0;
@@ -299,6 +328,7 @@ module ak_tracker_pass
           recall_busy[port][recall_q[slot].way] = 1'b1;
         end
       end
+      busy_ways[port] = entry_busy[port] | recall_busy[port];
     end
   end
 

@@ -20,10 +20,12 @@ package ak_tracker_pkg;
 
   // COHERENCE QUEUES
   // One pass queue per filter bank, numbered by bank, then one snoop queue
-  // per set of target hosts: host 0 alone, host 1 alone, both.
+  // per set of target hosts: host 0 alone, host 1 alone, both. Active
+  // entries on device-biased pages wait in the last queue for a result slot.
   localparam int unsigned QueueSnoop = FilterBanks;
   localparam int unsigned NumSnoopQueues = (1 << NumHosts) - 1;
-  localparam int unsigned NumCohQueues = FilterBanks + NumSnoopQueues;
+  localparam int unsigned QueueDevice = QueueSnoop + NumSnoopQueues;
+  localparam int unsigned NumCohQueues = QueueDevice + 1;
   localparam int unsigned CohQueueWidth = $clog2(NumCohQueues);
 
   function automatic int unsigned snoop_queue(logic [NumHosts-1:0] hosts);
@@ -50,6 +52,11 @@ package ak_tracker_pkg;
   // Coherence queue pushes: head events, waiters, then the pass results
   localparam int unsigned NumSchedCohPorts = NumHeadPorts + 1;
   localparam int unsigned NumCohPushPorts = NumSchedCohPorts + FilterResultPorts;
+
+  // FLIP PROBES
+  // Probes allocated and not yet answered, which bounds the answer queues
+  localparam int unsigned ProbeSlots = 8;
+  localparam int unsigned ProbeCountWidth = $clog2(ProbeSlots + 1);
 
   // ENTRY POOLS
   // Lane quota, host writeback reserve or internal reserve

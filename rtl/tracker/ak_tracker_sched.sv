@@ -60,6 +60,7 @@ module ak_tracker_sched
     output logic [  NumHeadPorts-1:0]                 activate_valid,
     output logic [  NumHeadPorts-1:0][EntryWidth-1:0] activate_entry,
     input  logic [  NumHeadPorts-1:0]                 pass_bypass,  // went straight to the filter
+    input  logic [  NumHeadPorts-1:0]                 head_device,  // on a device-biased page
     output logic [NumFinishPorts-1:0]                 finish_valid,
     output logic [NumFinishPorts-1:0][EntryWidth-1:0] finish_entry,
     output logic                                      claim_valid,
@@ -225,7 +226,8 @@ module ak_tracker_sched
     coh_entry_d  = '0;
 
     // An active entry makes its filter pass first. A claimed atomic needs
-    // none, because its predecessor's pass left the line with no holder.
+    // none, because its predecessor's pass left the line with no holder, and
+    // an entry on a device-biased page waits for a result slot instead.
     for (int port = 0; port < NumHeadPorts; port++) begin
       logic       [EntryWidth-1:0] entry;
       alloc_req_t                  req;
@@ -235,7 +237,8 @@ module ak_tracker_sched
       claimed = port >= NumLanes && entry_claimed[IndexWidth'(entry)];
       coh_entry_d[port] = entry;
       coh_valid_d[port] = activate_valid[port] && !pass_bypass[port];
-      coh_queue_d[port] = pass_queue(req.line[FilterBankWidth-1:0]);
+      coh_queue_d[port] = head_device[port] ? CohQueueWidth'(QueueDevice) :
+          pass_queue(req.line[FilterBankWidth-1:0]);
       push_entry_d[PortHead+port] = entry;
       push_queue_d[PortHead+port] = QueueWidth'(QueueRetire);
       push_valid_d[PortHead+port] = head_valid[port] && claimed &&

@@ -103,11 +103,15 @@ module ak_tracker_writeback
   } decision_t;
 
   // Full-line writes keep their own data, so a writeback merged into one lands nothing.
+  // A flip probe snoops no one, so its pass could never confirm a merged
+  // writeback, and it is never a target.
   logic [TRACKERS-1:0] entry_write;
+  logic [TRACKERS-1:0] entry_probe;
 
   always_comb begin
     for (int entry = 0; entry < TRACKERS; entry++) begin
       entry_write[entry] = is_write(entry_req[entry].op);
+      entry_probe[entry] = entry_req[entry].op == TrkIntProbe;
     end
   end
 
@@ -125,7 +129,7 @@ module ak_tracker_writeback
     logic                  target_write;
     logic                  result_now;
     logic                  result_keeps;
-    candidates = member & open;
+    candidates = member & open & ~entry_probe;
     found = candidates != '0;
     target = '0;
     target_write = (candidates & entry_write) != '0;
@@ -136,7 +140,8 @@ module ak_tracker_writeback
     end
     for (int port = 0; port < NumRetirePorts; port++) begin
       if (!found && wake_valid[port] && member[IndexWidth'(wake_entry[port])] &&
-          !entry_claimed[IndexWidth'(wake_entry[port])]) begin
+          !entry_claimed[IndexWidth'(wake_entry[port])] &&
+          !entry_probe[IndexWidth'(wake_entry[port])]) begin
         found        = 1'b1;
         target       = wake_entry[port];
         target_write = entry_write[IndexWidth'(wake_entry[port])];

@@ -11,4 +11,8 @@ rtl/tracker/ak_tracker_steps.sv
 rtl/tracker/ak_tracker_queues.sv
 rtl/tracker/ak_tracker_issue.sv
 rtl/tracker/ak_tracker_elog.sv
+rtl/tracker/ak_tracker_bias_lists.sv
+rtl/tracker/ak_tracker_bias.sv
+rtl/tracker/ak_tracker_intake.sv
+rtl/tracker/ak_tracker_output.sv
 rtl/tracker/ak_tracker.sv

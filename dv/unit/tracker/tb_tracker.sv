@@ -163,6 +163,7 @@ module tb_tracker
     cfg.quota_max[0]     = quota_max0;
     cfg.quota_max[1]     = quota_max1;
     cfg.internal_reserve = internal_reserve;
+    cfg.bias_table_size  = epoch_q[CacheEpochWidth] ? '1 : {DpaGranuleWidth{1'b1}} - 1'b1;
   end
 
   // LANES AND RESPONSES
@@ -313,6 +314,99 @@ module tb_tracker
   assign elog_addr             = elog.entry.addr;
   assign elog_lost             = elog.lost;
 
+  // BIAS UNIT
+  // The real unit looks up every request, with every page in the table and
+  // host-biased and no hot-page flips. The table memory answers each read
+  // after 20 to 51 cycles, and the table size alternates every 2,048 cycles,
+  // which empties the cache, so cacheable reads keep missing and their pages
+  // keep queueing on fill lists.
+  localparam int unsigned TableReadMin = 20;
+  localparam int unsigned CacheEpochWidth = 11;
+
+  ak_bias_if bias ();
+  ak_bias_flip_if bias_flip ();
+  ak_bias_mem_if bias_mem ();
+  ak_elog_if bias_elog ();
+
+  logic [CacheEpochWidth:0]                  epoch_q;
+  logic [15:0]                               lfsr_q;
+  logic [BiasFillBuffers-1:0]                table_busy_q;
+  logic [BiasFillBuffers-1:0][5:0]           table_timer_q;
+  logic                                      table_answer;
+  logic [BiasFillWidth-1:0]                  table_answer_id;
+  logic                                      table_write_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+      lfsr_q  <= 16'hACE1;
+    end else begin
+      epoch_q <= epoch_q + 1'b1;
+      lfsr_q  <= {lfsr_q[14:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
+    end
+  end
+
+  always_comb begin
+    table_answer    = 1'b0;
+    table_answer_id = '0;
+    for (int id = BiasFillBuffers - 1; id >= 0; id--) begin
+      if (table_busy_q[id] && table_timer_q[id] == '0) begin
+        table_answer    = 1'b1;
+        table_answer_id = BiasFillWidth'(id);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_busy_q  <= '0;
+      table_write_q <= 1'b0;
+    end else begin
+      for (int id = 0; id < BiasFillBuffers; id++) begin
+        if (table_busy_q[id] && table_timer_q[id] != '0) begin
+          table_timer_q[id] <= table_timer_q[id] - 1'b1;
+        end
+      end
+      if (table_answer) begin
+        table_busy_q[table_answer_id] <= 1'b0;
+      end
+      if (bias_mem.rd_valid) begin
+        table_busy_q[bias_mem.rd_id]  <= 1'b1;
+        table_timer_q[bias_mem.rd_id] <= 6'(TableReadMin) + 6'(lfsr_q[4:0]);
+      end
+      table_write_q <= bias_mem.wr_valid;
+    end
+  end
+
+  assign bias_mem.rd_ready      = 1'b1;
+  assign bias_mem.rsp_valid     = table_answer;
+  assign bias_mem.rsp_id        = table_answer_id;
+  assign bias_mem.rsp_data      = '0;
+  assign bias_mem.rsp_poison    = 1'b0;
+  assign bias_mem.rsp_error     = 1'b0;
+  assign bias_mem.wr_ready      = 1'b1;
+  assign bias_mem.wr_done_valid = table_write_q;
+  assign bias_mem.wr_done_error = 1'b0;
+  assign bias_elog.ready        = 1'b1;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ak_bias_unit u_bias (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .clear_start    (1'b0),
+      .clear_busy     (),
+      .bias           (bias),
+      .flip           (bias_flip),
+      .mem            (bias_mem),
+      .elog           (bias_elog),
+      .init_done      (),
+      .evt_flip       (),
+      .evt_table_read (),
+      .evt_table_write()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   ak_tracker #(
       .TRACKERS(TRACKERS),
       .HOSTS   (HOSTS)
@@ -324,6 +418,8 @@ module tb_tracker
       .alloc1       (alloc[1]),
       .filter       (filter),
       .snoop        (snoop),
+      .bias         (bias),
+      .bias_flip    (bias_flip),
       .rd_cmd0      (rd_cmd[0]),
       .rd_cmd1      (rd_cmd[1]),
       .wr_cmd0      (wr_cmd[0]),

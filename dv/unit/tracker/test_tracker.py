@@ -350,7 +350,7 @@ class TrackerBench:
         self.amo_ready_history = {}
         self.counts = {"alloc": 0, "amo_issue": 0, "forward": 0, "rd": 0, "wr": 0, "pass": 0,
                        "snoop": 0, "land": 0, "merge": 0, "recall": 0, "stale": 0, "skip": 0,
-                       "timeout": 0, "evict": 0, "writeback": 0}
+                       "timeout": 0, "evict": 0, "writeback": 0, "bias_wait": 0}
         self.rsp_ready_override = None
         self.errors = []
         # filter stand-in
@@ -1024,6 +1024,26 @@ class TrackerBench:
                 waiter.victim_pending = False
                 self.counts["recall"] += 1
                 self.allocate(recall, lane_value(dut.u_dut.offer_entry, ENTRY_W, 1))
+
+        # A request that waits for its page's bias leaves the line order and
+        # history at its link stage, and joins their tails again in the cycle
+        # a release links it, after the allocations of that cycle.
+        intake = dut.u_dut.u_intake
+        waiting = int(intake.stage_wait.value)
+        for lane in range(NUM_LANES):
+            if waiting >> lane & 1:
+                request = self.request_at(lane_value(intake.stage_entry, ENTRY_W, lane), "bias wait")
+                if request is not None:
+                    self.line_order[request.line].remove(request)
+                    self.line_history[request.line].remove(request)
+                    self.counts["bias_wait"] += 1
+        if int(intake.u_bias.release_link.value):
+            request = self.request_at(int(intake.u_bias.release_entry.value), "bias release")
+            if request is not None:
+                self.check(request not in self.line_order[request.line],
+                           f"{request} linked twice after waiting for its bias")
+                self.line_order[request.line].append(request)
+                self.line_history[request.line].append(request)
 
         # A writeback or eviction answered at its link stage is marked there
         # and takes no place in the chain.
@@ -1722,7 +1742,8 @@ def coherent_knobs(**extra):
 
 @cocotb.test()
 async def coherent_mix(dut):
-    """Two caching hosts share 48 lines in a two-way filter: snoops, dirty landings, writebacks and recalls."""
+    """Two caching hosts share 48 lines in a two-way filter: snoops, dirty landings, writebacks,
+    recalls and requests waiting on the bias unit's fill lists."""
     bench = await new_bench(dut, 11, **coherent_knobs())
     bench.generate = [True, True]
     # The full-size wrapper simulates slowly, so it runs a shorter mix.
@@ -1730,7 +1751,7 @@ async def coherent_mix(dut):
     await bench.drain()
     bench.log.info("coherent mix: %s", bench.counts)
     bench.final_checks()
-    for name in ("snoop", "land", "merge", "recall", "writeback", "evict"):
+    for name in ("snoop", "land", "merge", "recall", "writeback", "evict", "bias_wait"):
         assert bench.counts[name] > 0, f"no {name} in the coherent mix: {bench.counts}"
 
 
