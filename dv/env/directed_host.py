@@ -780,6 +780,10 @@ class DirectedBench:
     async def clear_bias_table(self):
         await self.registers.write(spec.REG_BIAS_BASE, BIAS_BASE_MB)
         await self.registers.write(spec.REG_BIAS_SIZE, BIAS_SIZE_MB)
+        first = (BIAS_BASE_MB << 20) >> 6
+        for channel in self.memory:
+            # A flip writes its page's byte of the table alone
+            channel.byte_write_allowed = lambda line: first <= line < first + ((BIAS_SIZE_MB << 20) >> 6)
         await self.registers.write(spec.REG_BIAS_CLEAR, 1)
         start = self.cycle
         while await self.registers.read(spec.REG_BIAS_CLEAR) & 1:

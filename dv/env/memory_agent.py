@@ -52,6 +52,7 @@ class MemoryChannel:
         self.port = Port(env.dut, f"m{channel}_", AXI_NAMES)
         self.read_faults = {}
         self.write_faults = {}
+        self.byte_write_allowed = lambda line: False  # lines that take single-byte writes
         self.reset_state()
 
     def reset_state(self):
@@ -150,21 +151,29 @@ class MemoryChannel:
         self.w_count += 1
         strb = value_of(port["wstrb"])
         last = value_of(port["wlast"])
-        if strb != STRB_ALL or last != 1:
+        if strb is None or last != 1:
             self.env.error(f"m{self.channel} W: strobe {strb} last {last}")
         data = value_of(port["wdata"])
         poison = value_of(port["wuser"])
         if data is None or poison is None:
             self.env.error(f"m{self.channel} W: X on data or poison")
             data, poison = 0, 1
-        self.w_queue.append((data, poison))
+        self.w_queue.append((data, poison, STRB_ALL if strb is None else strb))
 
     def _pair_writes(self, cycle):
         while self.aw_queue and self.w_queue:
             ident, line, aw_cycle = self.aw_queue.popleft()
-            data, poison = self.w_queue.popleft()
+            data, poison, strb = self.w_queue.popleft()
             if line is None:
                 continue
+            if strb != STRB_ALL:
+                # Only a flip's table write may set one byte alone. Any other
+                # partial write is flagged and merged as memory would, so that
+                # later checks see real contents.
+                one_byte = strb & (strb - 1) == 0 and strb != 0
+                if not (one_byte and self.byte_write_allowed(line)):
+                    self.env.error(f"m{self.channel} W: strobe {strb:#x} for line {line:#x}")
+                data = self._merge(line, data, strb)
             resp = spec.AXI_OKAY
             faults = self.write_faults.get(line)
             if faults:
@@ -175,6 +184,18 @@ class MemoryChannel:
             # The write was decided when its AW went, which the host checks go by
             self.last_aw_cycle = aw_cycle
             self.env.on_memory_write(line, data, poison)
+
+    def _merge(self, line, data, strb):
+        old = self.store.read(line)[0]
+        for queue in self.writes.values():
+            for entry in queue:
+                if entry[1] == line:
+                    old = entry[2]
+        for byte in range(spec.LINE_BYTES):
+            if not strb >> byte & 1:
+                mask = 0xFF << (8 * byte)
+                data = (data & ~mask) | (old & mask)
+        return data
 
     def _take_ar(self, cycle):
         port = self.port

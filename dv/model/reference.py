@@ -6,6 +6,7 @@ from dataclasses import dataclass, field
 
 from . import spec
 from .atomics import apply_to_line, atomic_form_ok, operand_fields
+from .bias import BiasModel
 from .windows import WindowSet
 
 WRITEBACK_OPCODES = (spec.OP_WR_EVICT, spec.OP_EVICT)
@@ -137,7 +138,7 @@ class DcohModel:
         self.expected_log = []
         self.read_faults = {}  # line -> list of "poison", "slverr", "decerr"
         self.write_faults = {}  # line -> list of "slverr", "decerr"
-        self.bias = {}  # page -> 1 when device-biased
+        self.bias = BiasModel(self)
         self.commits = 0
         self.snoop_timeout = spec.SNOOP_TIMEOUT_RESET
         self.quarantine_limit = spec.QUARANTINE_RESET
@@ -152,7 +153,15 @@ class DcohModel:
     def read_line(self, line):
         if line in self.memory:
             return tuple(self.memory[line])
+        if line in self.bias.cleared:
+            return 0, False
         return initial_line(line), False
+
+    def forget_line(self, line):
+        self.memory.pop(line, None)
+
+    def lines_written(self):
+        return list(self.memory)
 
     def write_line(self, line, data, poison):
         self.memory[line] = [data & spec.LINE_MASK, bool(poison)]
@@ -177,7 +186,7 @@ class DcohModel:
         self.write_faults.setdefault(line, []).append(kind)
 
     def page_bias(self, dpa):
-        return self.bias.get(dpa >> 12, 0)
+        return int(self.bias.is_device(dpa >> 12))
 
     # LOG
     def log(self, klass, source, tag, addr, optional=False):
@@ -256,6 +265,7 @@ class DcohModel:
                 f"{req.describe()} committed on line {line:#x}, expected {req.line:#x}"
             )
         req.commit_cycle = cycle
+        self.bias.allocated(req, cycle)
         req.predecessors = self.line_outstanding.get(line, 0)
         self.line_outstanding[line] = req.predecessors + 1
         self.commits += 1
@@ -553,6 +563,7 @@ class DcohModel:
         if req is None:
             return None
         self.writebacks.pop((host, tag), None)
+        self.bias.answered(req)
         if req.outcome == "alloc" and req.commit_cycle >= 0:
             left = self.line_outstanding[req.line] - 1
             if left:
@@ -600,3 +611,4 @@ class DcohModel:
         self.windows = WindowSet(self.two_hosts)
         self.read_faults.clear()
         self.write_faults.clear()
+        self.bias.reset()

@@ -1,0 +1,320 @@
+"""Page bias: the table in device memory, the hot-page detector and flips."""
+
+from dataclasses import dataclass
+
+from . import spec
+
+PAGE_SHIFT = 12
+LINE_SHIFT = 6
+MB_SHIFT = 20
+PAGES_PER_TABLE_LINE = 64
+TABLE_LIMIT_MB = 256
+DETECTOR_PAGES = 16
+FILL_BUFFERS = 8
+THRESHOLD_RESET = 16
+WINDOW_RESET = 4096
+HOST_BIAS = 0
+DEVICE_BIAS = 1
+
+
+def page_of_line(line):
+    return line >> (PAGE_SHIFT - LINE_SHIFT)
+
+
+def lines_of_page(page):
+    first = page << (PAGE_SHIFT - LINE_SHIFT)
+    return range(first, first + (1 << (PAGE_SHIFT - LINE_SHIFT)))
+
+
+@dataclass
+class HotCount:
+    first: int  # allocation cycle of the first atomic of the count
+    count: int
+
+
+@dataclass
+class Flip:
+    page: int
+    to_device: bool
+    cycle: int
+    cause: object = None  # the RD_S or RD_E that made a flip to host necessary
+
+
+class BiasModel:
+    """Bias state as the specification defines it.
+
+    The unit's bias cache is not modelled line by line, because its set
+    mapping and replacement are not specified. Pages are therefore taken as
+    the table holds them, except for table lines whose read came back
+    poisoned, which stay host-biased until the cache is emptied.
+    """
+
+    def __init__(self, memory):
+        self.memory = memory  # reads and writes table lines: read_line, write_line
+        self.base_mb = 0
+        self.size_mb = 0
+        self.threshold = THRESHOLD_RESET
+        self.window = WINDOW_RESET
+        self.cleared = range(0)  # table lines the last clear zeroed
+        self.device = set()  # pages whose table byte is 1
+        self.unreadable = set()  # table lines read back poisoned, held host-biased
+        self.counts = {}  # page -> HotCount
+        self.device_counts = {}  # page -> HotCount of a device-biased page
+        self.uncounted = {}  # page -> atomics left out while the detector was full
+        self.asked = {}  # page -> cycle its count reached the threshold
+        self.readers = {}  # page -> cacheable reads allocated and not yet answered
+        self.flips = []  # every flip seen at the table, in order
+        self.expected_host_flips = {}  # page -> RD_S or RD_E that needs a flip to host
+        self.cleared_device = set()  # pages that were device-biased when the last clear ran
+
+    # TABLE
+    def table_lines(self):
+        return (min(self.size_mb, TABLE_LIMIT_MB) << MB_SHIFT) >> LINE_SHIFT
+
+    def first_table_line(self):
+        return (self.base_mb << MB_SHIFT) >> LINE_SHIFT
+
+    def in_table(self, page):
+        return page < self.table_lines() * PAGES_PER_TABLE_LINE
+
+    def is_table_line(self, line):
+        first = self.first_table_line()
+        return first <= line < first + self.table_lines()
+
+    def table_line(self, page):
+        return ((self.base_mb << MB_SHIFT) + page) >> LINE_SHIFT
+
+    def page_of_table_byte(self, line, offset):
+        return ((line << LINE_SHIFT) + offset) - (self.base_mb << MB_SHIFT)
+
+    def table_byte(self, page):
+        data, _ = self.memory.read_line(self.table_line(page))
+        return (data >> (8 * (page % PAGES_PER_TABLE_LINE))) & 0xFF
+
+    def _write_byte(self, page, value):
+        line = self.table_line(page)
+        data, _ = self.memory.read_line(line)
+        shift = 8 * (page % PAGES_PER_TABLE_LINE)
+        data = (data & ~(0xFF << shift)) | (value << shift)
+        self.memory.write_line(line, data, False)
+
+    def configure(self, base_mb=None, size_mb=None, threshold=None, window=None):
+        """A changed table base or size empties the bias cache."""
+        moved = (base_mb is not None and base_mb != self.base_mb) or (
+            size_mb is not None and size_mb != self.size_mb
+        )
+        if base_mb is not None:
+            self.base_mb = base_mb
+        if size_mb is not None:
+            self.size_mb = size_mb
+        if threshold is not None:
+            self.threshold = threshold
+        if window is not None:
+            self.window = window
+        if moved:
+            self.empty_cache()
+            self._reload()
+
+    def _reload(self):
+        """Device pages are what the table bytes in memory say."""
+        self.device = {
+            page
+            for page in self.device | self._written_pages()
+            if self.in_table(page) and self.table_byte(page) & 1
+        }
+
+    def _written_pages(self):
+        pages = set()
+        first = self.first_table_line()
+        for line in self.memory.lines_written():
+            if first <= line < first + self.table_lines():
+                data, _ = self.memory.read_line(line)
+                for offset in range(PAGES_PER_TABLE_LINE):
+                    if data >> (8 * offset) & 1:
+                        pages.add(self.page_of_table_byte(line, offset))
+        return pages
+
+    def empty_cache(self):
+        self.unreadable.clear()
+
+    def clear(self):
+        """The table reads zero and every page is host-biased."""
+        first = self.first_table_line()
+        self.cleared = range(first, first + self.table_lines())
+        for line in self.cleared:
+            self.memory.forget_line(line)
+        # A read that waited for a flip to host across the clear may still
+        # have it, writing 0 again
+        self.cleared_device = set(self.device)
+        self.device.clear()
+        self.empty_cache()
+        self.expected_host_flips.clear()
+
+    # BIAS
+    def is_device(self, page):
+        if not self.in_table(page) or page not in self.device:
+            return False
+        return self.table_line(page) not in self.unreadable
+
+    def read_failed(self, table_line):
+        """The fill of a table line returned poison or an error."""
+        self.unreadable.add(table_line)
+
+    # HOT-PAGE DETECTOR
+    def count_atomic(self, page, cycle):
+        """Count an allocated atomic; True when the page asks for a flip."""
+        if not self.in_table(page):
+            return False
+        if self.is_device(page):
+            # Counted only when its table line misses the cache, which the
+            # model cannot tell, so a flip that writes 1 again may follow
+            self._count(self.device_counts, page, cycle)
+            return False
+        entry = self.counts.get(page)
+        if entry is None:
+            young = [other for other in self.counts.values() if cycle - other.first < self.window]
+            if len(young) >= DETECTOR_PAGES:
+                self.uncounted[page] = self.uncounted.get(page, 0) + 1
+                return False
+        restarted = self._count(self.counts, page, cycle)
+        if restarted:
+            self.asked.pop(page, None)
+        if self.threshold and self.counts[page].count >= self.threshold:
+            self.asked.setdefault(page, cycle)
+            return True
+        return False
+
+    def _count(self, counts, page, cycle):
+        """Add one to the page's count; True when a new count started."""
+        entry = counts.get(page)
+        if entry is None or cycle - entry.first >= self.window:
+            for key in [key for key, value in counts.items() if cycle - value.first >= self.window]:
+                del counts[key]
+            counts[page] = HotCount(cycle, 1)
+            return True
+        entry.count += 1
+        return False
+
+    def count_of(self, page):
+        entry = self.counts.get(page)
+        return 0 if entry is None else entry.count
+
+    # REQUESTS
+    def allocated(self, req, cycle):
+        """A request was allocated; returns the flip it makes necessary, if any."""
+        page = page_of_line(req.line)
+        if req.opcode == spec.OP_ATOMIC:
+            self.count_atomic(page, cycle)
+            return None
+        if req.opcode in (spec.OP_RD_S, spec.OP_RD_E):
+            self.readers.setdefault(page, []).append(req)
+            if self.is_device(page):
+                flip = Flip(page, False, cycle, req)
+                self.expected_host_flips.setdefault(page, flip)
+                return flip
+        return None
+
+    def answered(self, req):
+        if req.line < 0:
+            return
+        readers = self.readers.get(page_of_line(req.line))
+        if readers and req in readers:
+            readers.remove(req)
+
+    # FLIPS
+    def classify_write(self, line, data, poison):
+        """Match a table write against the flips the specification allows.
+
+        Returns (flip, problem). A flip changes exactly its own byte, to 1 for
+        device bias and 0 for host bias. A write that changes nothing is a
+        flip that wrote its old value again."""
+        if poison:
+            return None, f"table line {line:#x} written with the poison flag"
+        old, _ = self.memory.read_line(line)
+        changed = [
+            offset
+            for offset in range(PAGES_PER_TABLE_LINE)
+            if (old >> (8 * offset)) & 0xFF != (data >> (8 * offset)) & 0xFF
+        ]
+        for offset in range(PAGES_PER_TABLE_LINE):
+            if (data >> (8 * offset)) & 0xFE:
+                return None, f"table line {line:#x} byte {offset} written {(data >> (8 * offset)) & 0xFF:#x}"
+        if len(changed) > 1:
+            return None, f"table write of line {line:#x} changed {len(changed)} bytes {changed}"
+        if changed:
+            offset = changed[0]
+            page = self.page_of_table_byte(line, offset)
+            return Flip(page, bool(data >> (8 * offset) & 1), -1), None
+        candidates = [
+            self.page_of_table_byte(line, offset) for offset in range(PAGES_PER_TABLE_LINE)
+        ]
+        for page in candidates:
+            if self.table_byte(page) == 1 and (page in self.asked or self._may_count(page)):
+                return Flip(page, True, -1), None
+            if self.table_byte(page) == 0 and (
+                page in self.expected_host_flips
+                or (page in self.cleared_device and self._reader_waits(page))
+            ):
+                return Flip(page, False, -1), None
+        return None, f"table write of line {line:#x} changed no byte and no flip of its pages was due"
+
+    def _may_count(self, page):
+        entry = self.device_counts.get(page)
+        return bool(self.threshold) and entry is not None and entry.count >= self.threshold
+
+    def _reader_waits(self, page):
+        return any(req.response_cycle < 0 for req in self.readers.get(page, []))
+
+    def flip_problem(self, flip):
+        """Why a flip seen at the table is not allowed, or None."""
+        page = flip.page
+        if not self.in_table(page):
+            return f"flip of page {page:#x}, which lies past the table"
+        if flip.to_device:
+            if page not in self.asked and not self._may_count(page):
+                return (
+                    f"flip of page {page:#x} to device bias after {self.count_of(page)} atomics "
+                    f"within the window, threshold {self.threshold}, with "
+                    f"{self.uncounted.get(page, 0)} more left out while {DETECTOR_PAGES} pages held young counts"
+                )
+            return None
+        if page in self.expected_host_flips:
+            return None
+        if (page in self.device or page in self.cleared_device) and self._reader_waits(page):
+            return None
+        return f"flip of page {page:#x} to host bias with no RD_S or RD_E waiting on a device-biased page"
+
+    def apply_flip(self, flip, cycle):
+        page = flip.page
+        flip.cycle = cycle
+        self.flips.append(flip)
+        if flip.to_device:
+            self.device.add(page)
+            self.counts.pop(page, None)
+            self.device_counts.pop(page, None)
+            self.asked.pop(page, None)
+            self.uncounted.pop(page, None)
+            self._write_byte(page, DEVICE_BIAS)
+        else:
+            self.device.discard(page)
+            self.expected_host_flips.pop(page, None)
+            self._write_byte(page, HOST_BIAS)
+
+    def missing_flips(self):
+        return list(self.expected_host_flips.values())
+
+    def reset(self):
+        """Registers go back to their reset values and the cache and detector
+        are emptied. The table stays in memory."""
+        self.base_mb = 0
+        self.size_mb = 0
+        self.threshold = THRESHOLD_RESET
+        self.window = WINDOW_RESET
+        self.device.clear()
+        self.counts.clear()
+        self.device_counts.clear()
+        self.uncounted.clear()
+        self.asked.clear()
+        self.readers.clear()
+        self.expected_host_flips.clear()
+        self.empty_cache()
