@@ -64,10 +64,11 @@ module ak_accel_lane
   logic                           unused_fill_empty;
 
   // ARBITRATION
-  // Valid goes up only while the tracker is ready, which never depends on
-  // valid, and a write only while its fill has room.
-  assign request[Read]  = read_valid && alloc_ready;
-  assign request[Write] = write_valid && alloc_ready && fill_room;
+  // The choice is made without the tracker's ready, because that ready looks
+  // at the chosen request's opcode. Valid still goes up only while ready is
+  // high, and a write only while its fill has room.
+  assign request[Read]  = read_valid;
+  assign request[Write] = write_valid && fill_room;
 
   ak_rr_arb #(
       .NUM_REQ(2)
@@ -80,9 +81,9 @@ module ak_accel_lane
       .grant_index(unused_grant_index)
   );
 
-  assign alloc_valid = request != '0;
-  assign read_ready  = grant[Read];
-  assign write_ready = grant[Write];
+  assign alloc_valid = request != '0 && alloc_ready;
+  assign read_ready  = grant[Read] && alloc_ready;
+  assign write_ready = grant[Write] && alloc_ready;
   assign chosen      = grant[Write] ? write_req : read_req;
 
   always_comb begin
