@@ -284,11 +284,15 @@ module ak_bias_decide
       if (!stage_valid[lane] || !in_table[lane]) begin
         result[lane] = BiasHost;
       end else if (fill_waiting[lane]) begin
+        // Waiting atomics count, and the detector drops the page's flip
+        // request while the wait lasts.
         result[lane] = BiasMiss;
         fill_wait_valid[lane] = 1'b1;
+        feed_valid[lane] = stage_atomic[lane];
       end else if (page_locked[lane]) begin
         result[lane] = BiasLocked;
         lock_wait_valid[lane] = 1'b1;
+        feed_valid[lane] = stage_atomic[lane];
       end else if (known[lane] && bias[lane] && stage_cacheable[lane] &&
                    (LockCountWidth'(lock_taken) >= lock_free_count)) begin
         // Every lock is taken, so the request parks on a fill buffer, which

@@ -565,6 +565,7 @@ class BiasBench:
             assert answer == MISS and fill == waited[0], (
                 f"{where}: waits on fill {waited[0]}, got {model.ANSWER_NAMES[answer]} "
                 f"fill {fill}")
+            self.count_atomic(request)
             self.wait_on_fill(request, fill)
             return
         if in_table and page in self.page_lock:
@@ -572,6 +573,7 @@ class BiasBench:
             assert answer == LOCKED and (expected is None or lock == expected), (
                 f"{where}: page locked by {expected}, got {model.ANSWER_NAMES[answer]} "
                 f"lock {lock}")
+            self.count_atomic(request)
             self.wait_on_lock(request, lock)
             return
 
@@ -580,6 +582,7 @@ class BiasBench:
             # Not this lookup's lock: a hot page flip has just locked the page
             assert lock not in self.locks, f"{where}: hot page lock {lock} is in use"
             self.hot_flip_seen(page, lock)
+            self.count_atomic(request)
             self.wait_on_lock(request, lock)
             return
 
@@ -606,6 +609,11 @@ class BiasBench:
             self.link(request, answer)
             if request.atomic and answer == HOST and in_table:
                 self.hot.atomic(page, request.cycle)
+
+    def count_atomic(self, request):
+        """A waiting atomic was not found device-biased, so it counts."""
+        if request.atomic:
+            self.hot.atomic(request.page, request.cycle)
 
     def wait_on_fill(self, request, fill):
         view = self.fills[fill]
