@@ -527,6 +527,10 @@ class AccelAgent:
             count = min(count, preload_lines)
         for line in range(table_line, table_line + count):
             self.env.store.write(line, 0, False)
+        table_end = table_line + (min(size_mb, TABLE_LIMIT_MB) << 14)
+        for channel in self.env.memory:
+            # A flip writes its page's byte of the table alone
+            channel.byte_write_allowed = lambda line: table_line <= line < table_end
         await self.env.registers.write(spec.REG_BIAS_BASE, base_mb)
         await self.env.registers.write(spec.REG_BIAS_SIZE, size_mb)
         self.bias_base = base_mb
