@@ -27,17 +27,17 @@ Units
    "Atomic unit", "``rtl/amo``", "extract, ALU and merge stages, forwarding slots for same-line successors"
    "Memory channel", "``rtl/mem``", "one AXI4 master per channel, per-ID read and write lists"
    "Response egress", "``rtl/egress``", "NDR, DRS and BISnp arbitration, credits, snoop-after-response hold, tag release"
+   "Bias unit", "``rtl/bias``", "bias cache, fill buffers, page locks, hot-page detector, flip sequencer, table clear, table memory port"
+   "Accelerator port", "``rtl/accel``", "AXI5 slave of the 1H build on lane 1, burst split, per-ID order, atomics, refusals"
    "Registers", "``rtl/regs``", "APB slave, configuration, error log, containment, interrupt, counters"
    "Common library", "``rtl/common``", "FIFO, credit counters, round-robin arbiter, SECDED, RAM wrappers"
 
-The bias unit (``rtl/bias``) and the accelerator port (``rtl/accel``) are
-built and tested as units with testbenches of their own, but neither is wired
-into a top yet, and the host isolation logic (the quota minimums) is not
-built. Their boundaries are the interfaces ``ak_bias_if``,
-``ak_bias_flip_if``, ``ak_bias_mem_if`` and ``ak_quota_if`` in ``rtl/if`` and
-the lane interfaces that host ingress and egress use. Until the bias unit is
-wired in every page counts as host-biased, so every request makes a filter
-pass.
+The bias unit (``rtl/bias``) sits beside the tracker in both builds and
+talks to it through ``ak_bias_if`` and ``ak_bias_flip_if``, and to the memory
+channels through ``ak_bias_mem_if``. The accelerator port (``rtl/accel``)
+drives lane 1 of the 1H build through the same lane interfaces that host
+ingress and egress use. Both have testbenches of their own as well. The quota
+minimums are kept in the tracker's allocation stage.
 
 Request flow
 ------------

@@ -446,12 +446,8 @@ bursts of one line.
 Snoops
 ------
 
-The snoop filter, the back-invalidate engine and the bias unit are not built
-yet. Until they are, no host holds any line, no BISnp is ever sent, and every
-BIRsp is logged as an unknown snoop tag and dropped (its credit is returned).
-The rules below are the planned behaviour, and the tests that need them come
-with those units. The protocol models check them at a small size (see
-Protocol models).
+The rules below are checked at the top level by the tests and at a small size
+by the protocol models (see Protocol models).
 
 Filter and grants
 ~~~~~~~~~~~~~~~~~
@@ -908,7 +904,7 @@ reset.
    "7", "bias flip"
    "8", "correctable filter error"
 
-Counters 9 to 31 read 0. So do the counters of units not yet built.
+Counters 9 to 31 read 0.
 
 Error log, containment and interrupt
 ------------------------------------
@@ -984,12 +980,12 @@ another tag.
    "memory read ``SLVERR`` or ``DECERR``", "poisoned DRS, an atomic writes nothing", "``ElogMemReadErr``"
    "memory write ``SLVERR`` or ``DECERR``", "response unchanged, line content not defined", "``ElogMemWriteErr``"
    "BIRsp while no snoop is outstanding, or with an unknown tag", "dropped", "``ElogSnoopTag``"
-   "BIRsp with a reserved state or unexpected data (planned)", "dropped", "``ElogSnoopState``"
-   "``INV`` never answered (planned)", "line poisoned, owner gets poison, tag quarantined", "``ElogSnoopTimeout``"
-   "``INV_SET`` never answered (planned)", "host dropped from the set, nothing poisoned, tag quarantined", "``ElogSnoopTimeout``"
-   "late snoop response (planned)", "discarded, tag freed", "``ElogSnoopLate``"
-   "uncorrectable filter tag error (planned)", "set invalidation", "``ElogFilterEcc``"
-   "stale ``WR_EVICT`` (planned)", "data discarded, ``CMP``", "``ElogStaleWriteback``"
+   "BIRsp with a reserved state or unexpected data", "dropped", "``ElogSnoopState``"
+   "``INV`` never answered", "line poisoned, owner gets poison, tag quarantined", "``ElogSnoopTimeout``"
+   "``INV_SET`` never answered", "host dropped from the set, nothing poisoned, tag quarantined", "``ElogSnoopTimeout``"
+   "late snoop response", "discarded, tag freed", "``ElogSnoopLate``"
+   "uncorrectable filter tag error", "set invalidation", "``ElogFilterEcc``"
+   "stale ``WR_EVICT``", "data discarded, ``CMP``", "``ElogStaleWriteback``"
 
 The address logged with a beat-count fault is the address of the first beat.
 
@@ -1039,7 +1035,7 @@ without delay and holding ready high, and over 8,192 cycles of steady state.
    "read and write mix, 2H", "the same on both ports at once", "0.9 messages per cycle on each port"
    "random-line atomics", "``ATOMIC`` to random lines", "0.98 atomics per cycle"
    "same-line atomics", "``ATOMIC`` to one line", "0.49 atomics per cycle"
-   "atomic on a held line (planned)", "host answers snoops after 200 cycles", "240 cycles from acceptance to response"
+   "atomic on a held line", "host answers snoops after 200 cycles", "240 cycles from acceptance to response"
    "bad input (1% of messages, ten silent snoops)", "random traffic", "no mismatch, every bad message logged, all entries drain"
 
 The atomic limits are the targets of one and one half per cycle, less 2% for

@@ -18,4 +18,3 @@ rtl/if/ak_birsp_if.sv
 rtl/if/ak_bias_if.sv
 rtl/if/ak_bias_flip_if.sv
 rtl/if/ak_bias_mem_if.sv
-rtl/if/ak_quota_if.sv
