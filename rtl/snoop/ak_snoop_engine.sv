@@ -176,6 +176,7 @@ module ak_snoop_engine
 
   // TIMEOUTS
   logic [MaxSnoops-1:0] running;
+  logic [SnoopSlotWidth-1:0] read_slot;
   logic expired_valid;
   logic [SnoopSlotWidth-1:0] expired_slot;
   logic [HostWidth-1:0] expired_host;
@@ -185,11 +186,32 @@ module ak_snoop_engine
   logic timeout_fire;
   logic timeout_wait;
 
+  // Expired slot, read in the cycle the timer compares it
+  logic check_stops;
+  logic check_noted;
+  logic held_stops;
+  logic check_live_q;
+  logic [SnoopTagWidth-1:0] check_tag_q;
+  logic check_set_q;
+  logic [LineAddrWidth-1:0] check_line_q;
+  logic [EntryWidth-1:0] check_entry_q;
+  logic check_pair_q;
+  logic [SnoopSlotWidth-1:0] check_partner_q;
+  logic check_partner_done_q;
+  logic check_dirty_q;
+  logic check_poison_q;
+  logic check_timed_out_q;
+
   // RESOLUTION
   logic resolve_valid;
   logic [SnoopSlotWidth-1:0] resolve_slot;
   logic [HostWidth-1:0] resolve_host;
   logic resolve_landed;
+  logic resolve_set;
+  logic resolve_pair;
+  logic [SnoopSlotWidth-1:0] resolve_partner;
+  logic resolve_partner_done;
+  logic [EntryWidth-1:0] resolve_entry;
   logic request_complete;
   logic outcome_dirty;
   logic outcome_poison;
@@ -260,9 +282,9 @@ module ak_snoop_engine
         .free_late        (r1_class == RspLate),
         .free_index       (r1_entry_q.index[QuarantineIndexWidth-1:0]),
         .timeout_valid    (tag_timeout[host]),
-        .timeout_tag      (slot_tag_q[expired_slot]),
-        .timeout_set      (slot_set_q[expired_slot]),
-        .timeout_line     (slot_line_q[expired_slot]),
+        .timeout_tag      (check_tag_q),
+        .timeout_set      (check_set_q),
+        .timeout_line     (check_line_q),
         .check_line       (snoop.wb_check_line),
         .check_quarantined(wb_quarantined[host])
     );
@@ -489,17 +511,64 @@ module ak_snoop_engine
       .sent_slot    (sent_slot),
       .running      (running),
       .hold         (timeout_wait),
+      .read_slot    (read_slot),
       .expired_valid(expired_valid),
       .expired_slot (expired_slot)
   );
+
+  // EXPIRY READ
+  // The slot under compare in the timer is read here into registers, so a
+  // timeout reads no slot through the expired slot number. The timer only
+  // flags a slot on the link with no arrival. In that cycle such a slot
+  // changes only by an arrival, a matching response or the resolution of its
+  // partner, and these are forwarded. A held check keeps its registers, and
+  // only an arrival can reach the slot then, because nothing is resolved.
+  always_comb begin
+    check_stops = r1_valid_q && r1_class == RspMatch && r1_slot == read_slot;
+    held_stops  = 1'b0;
+    for (int host = 0; host < HOSTS; host++) begin
+      check_stops = check_stops || (arrival_hit[host] && arrival_slot[host] == read_slot);
+      held_stops  = held_stops || (arrival_hit[host] && arrival_slot[host] == expired_slot);
+    end
+  end
+
+  assign check_noted = partner_note && resolve_partner == read_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_live_q         <= 1'b0;
+      check_partner_done_q <= 1'b0;
+      check_dirty_q        <= 1'b0;
+      check_poison_q       <= 1'b0;
+      check_timed_out_q    <= 1'b0;
+    end else if (!timeout_wait) begin
+      check_live_q         <= !check_stops;
+      check_partner_done_q <= check_noted || slot_partner_done_q[read_slot];
+      check_dirty_q        <= check_noted ? outcome_dirty : slot_dirty_q[read_slot];
+      check_poison_q       <= check_noted ? outcome_poison : slot_poison_q[read_slot];
+      check_timed_out_q    <= check_noted ? outcome_timed_out : slot_timed_out_q[read_slot];
+    end else if (held_stops) begin
+      check_live_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!timeout_wait) begin
+      check_tag_q     <= slot_tag_q[read_slot];
+      check_set_q     <= slot_set_q[read_slot];
+      check_line_q    <= slot_line_q[read_slot];
+      check_entry_q   <= slot_entry_q[read_slot];
+      check_pair_q    <= slot_pair_q[read_slot];
+      check_partner_q <= slot_partner_q[read_slot];
+    end
+  end
 
   // A response that has arrived, or waits in the stage as a match, stops the
   // timer. Any other response in the stage is resolved first, so that it is
   // judged against the tag as it was when it was taken.
   assign expired_host = host_of(expired_slot);
-  assign expired_live = expired_valid && slot_state_q[expired_slot] == SlotSent &&
-      slot_arrived_q[expired_slot] == '0 && !(arrived_q[expired_host] &&
-      arrived_tag_q[expired_host] == slot_tag_q[expired_slot]);
+  assign expired_live = expired_valid && check_live_q &&
+      !(arrived_q[expired_host] && arrived_tag_q[expired_host] == check_tag_q);
   assign expired_answered = r1_valid_q && r1_class == RspMatch && r1_slot == expired_slot;
   assign r1_blocks = r1_valid_q && r1_class != RspMatch;
   assign timeout_fire = expired_live && !expired_answered && !r1_blocks;
@@ -507,22 +576,31 @@ module ak_snoop_engine
 
   // RESOLUTION
   // One target is resolved a cycle, by a timeout or by a matching response.
+  // The timeout takes its slot from the expiry registers, and the response
+  // from the slot table, so the choice between them selects values only.
   assign resolve_valid = timeout_fire || (r1_resolve && r1_class == RspMatch);
   assign resolve_slot = timeout_fire ? expired_slot : r1_slot;
   assign resolve_host = host_of(resolve_slot);
   assign resolve_landed = !timeout_fire && r1_land;
 
-  assign request_complete = !slot_pair_q[resolve_slot] || slot_partner_done_q[resolve_slot];
-  assign outcome_dirty = slot_dirty_q[resolve_slot] || resolve_landed;
-  assign outcome_poison = slot_poison_q[resolve_slot] || (resolve_landed && r1_poison_q);
-  assign outcome_timed_out = slot_timed_out_q[resolve_slot] || timeout_fire;
+  assign resolve_set = timeout_fire ? check_set_q : slot_set_q[r1_slot];
+  assign resolve_pair = timeout_fire ? check_pair_q : slot_pair_q[r1_slot];
+  assign resolve_partner = timeout_fire ? check_partner_q : slot_partner_q[r1_slot];
+  assign resolve_partner_done = timeout_fire ? check_partner_done_q : slot_partner_done_q[r1_slot];
+  assign resolve_entry = timeout_fire ? check_entry_q : slot_entry_q[r1_slot];
+
+  assign request_complete = !resolve_pair || resolve_partner_done;
+  assign outcome_dirty = timeout_fire ? check_dirty_q : (slot_dirty_q[r1_slot] || resolve_landed);
+  assign outcome_poison = timeout_fire ? check_poison_q :
+      (slot_poison_q[r1_slot] || (resolve_landed && r1_poison_q));
+  assign outcome_timed_out = timeout_fire || slot_timed_out_q[r1_slot];
 
   assign setinv_left = setinv_pending_q & ~(HOSTS'(1) << resolve_host);
   assign setinv_timed_out = setinv_timed_out_q | ({HOSTS{timeout_fire}} & (HOSTS'(1) << resolve_host));
 
-  assign inv_finish = resolve_valid && !slot_set_q[resolve_slot] && request_complete;
-  assign setinv_finish = resolve_valid && slot_set_q[resolve_slot] && setinv_left == '0;
-  assign partner_note = resolve_valid && !slot_set_q[resolve_slot] && !request_complete;
+  assign inv_finish = resolve_valid && !resolve_set && request_complete;
+  assign setinv_finish = resolve_valid && resolve_set && setinv_left == '0;
+  assign partner_note = resolve_valid && !resolve_set && !request_complete;
 
   always_comb begin
     slot_release    = '0;
@@ -532,10 +610,10 @@ module ak_snoop_engine
       slot_release[resolve_slot]    = 1'b1;
       slot_give_valid[resolve_host] = 1'b1;
       slot_give[resolve_host]       = resolve_slot;
-      if (slot_pair_q[resolve_slot]) begin
-        slot_release[slot_partner_q[resolve_slot]]             = 1'b1;
-        slot_give_valid[host_of(slot_partner_q[resolve_slot])] = 1'b1;
-        slot_give[host_of(slot_partner_q[resolve_slot])]       = slot_partner_q[resolve_slot];
+      if (resolve_pair) begin
+        slot_release[resolve_partner]             = 1'b1;
+        slot_give_valid[host_of(resolve_partner)] = 1'b1;
+        slot_give[host_of(resolve_partner)]       = resolve_partner;
       end
     end
     if (setinv_finish) begin
@@ -605,7 +683,7 @@ module ak_snoop_engine
         slot_dirty_q[slot]        <= 1'b0;
         slot_poison_q[slot]       <= 1'b0;
         slot_timed_out_q[slot]    <= 1'b0;
-      end else if (partner_note && slot_partner_q[resolve_slot] == SnoopSlotWidth'(slot)) begin
+      end else if (partner_note && resolve_partner == SnoopSlotWidth'(slot)) begin
         slot_partner_done_q[slot] <= 1'b1;
         slot_dirty_q[slot]        <= outcome_dirty;
         slot_poison_q[slot]       <= outcome_poison;
@@ -638,7 +716,7 @@ module ak_snoop_engine
       setinv_hosts_q     <= setinv_targets;
       setinv_pending_q   <= setinv_targets;
       setinv_timed_out_q <= '0;
-    end else if (resolve_valid && slot_set_q[resolve_slot]) begin
+    end else if (resolve_valid && resolve_set) begin
       setinv_active_q    <= !setinv_finish;
       setinv_pending_q   <= setinv_left;
       setinv_timed_out_q <= setinv_timed_out;
@@ -671,7 +749,7 @@ module ak_snoop_engine
   always_ff @(posedge clk) begin
     if (inv_finish) begin
       done_q <= '{
-          entry: slot_entry_q[resolve_slot],
+          entry: resolve_entry,
           dirty: outcome_dirty,
           poison: outcome_poison,
           timed_out: outcome_timed_out
@@ -690,7 +768,7 @@ module ak_snoop_engine
     log_entry = '{class_id: ElogSnoopTimeout, source: SrcHost0, tag: '0, addr: '0};
     if (timeout_fire) begin
       log_entry.source = source_e'(expired_host);
-      log_entry.tag    = HostTagWidth'(slot_tag_q[expired_slot]);
+      log_entry.tag    = HostTagWidth'(check_tag_q);
     end else begin
       log_entry.source = source_e'(r1_host_q);
       log_entry.tag    = HostTagWidth'(r1_tag_q);

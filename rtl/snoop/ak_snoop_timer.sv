@@ -15,6 +15,7 @@ module ak_snoop_timer
 
     // The engine holds the check for a cycle when it cannot take the timeout.
     input  logic                      hold,
+    output logic [SnoopSlotWidth-1:0] read_slot,      // compared in this cycle
     output logic                      expired_valid,
     output logic [SnoopSlotWidth-1:0] expired_slot
 );
@@ -94,6 +95,7 @@ module ak_snoop_timer
     end
   end
 
+  assign read_slot     = read_slot_q;
   assign expired_valid = expired_valid_q;
   assign expired_slot  = expired_slot_q;
 
