@@ -152,7 +152,7 @@ Endpoints                                                  1H (ps)       2H (ps)
 =========================================================  ============  ============
 Register block, APB read data                              -295.7        -448.5
 Tracker coherence flags, from the writeback route queue    -357.8        met
-Back-invalidate engine, slot state, tags and free list     -106.6        -98.7
+Back-invalidate engine, slot state, tags and free list     +63.9         +110.0
 Tracker pass and snoop registers                           -75.1         -15.3
 Ingress lane slot, from the tracker's writeback route      -49.3         met
 Tracker allocation counts                                  -42.7         -26.9
@@ -161,9 +161,15 @@ Tracker writeback room and credit                          -23.7         met
 =========================================================  ============  ============
 
 The tracker paths (coherence flags, allocation counts, pass registers, writeback route) have not
-been reworked yet. The engine's slot paths start at the timer's registered slot number and run
-through the engine's 64-way slot reads and its timeout resolution into the slot state, the host
-tag table and the slot free list.
+been reworked yet.
+
+The engine row comes from a later full-size synthesis of both builds with the same settings,
+after the engine began to read the slot under compare in the timer into registers (see the
+back-invalidate engine's Timeouts section). Its paths used to start at the timer's registered
+slot number and run through 64-way slot reads and the timeout resolution into the slot state, the
+host tag table and the slot free list. None of them is now among the 3,000 worst endpoints of
+either build. The engine's worst slot endpoints are the slot free list count from the response
+stage in 1H and a slot's arrival count from the registered arrival in 2H.
 
 The slack of a path moves a lot between runs whose RTL changes do not touch it. Between the last
 two runs the only change was the snoop timer, yet the tracker's coherence flags went from -45.9 ps

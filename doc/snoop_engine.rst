@@ -130,6 +130,16 @@ in the stage, the stage empties first, no response is taken, and the check
 pointer waits one cycle. No response is taken in a cycle with a timeout to
 judge.
 
+The timer compares the slot whose send time it read in the cycle before, and
+in that cycle the engine also reads the slot's tag, line, entry, partner and
+outcome so far into registers. A timeout is then judged and resolved from
+these registers, so no read of the slot table through the expired slot number
+feeds the slot states, the tag table or the free lists. During the read cycle
+a slot on the link can change only by an arrival, a matching response in the
+stage or the resolution of its partner, and these updates are forwarded into
+the registers. While the check waits for the stage nothing is resolved, so the
+registers hold and only an arrival is applied.
+
 A snoop therefore times out between ``SNOOP_TIMEOUT`` and ``SNOOP_TIMEOUT``
 plus 128 cycles after it was sent (64 for one round, and at most one more
 cycle for every timeout in the round). The specification states this bound.
@@ -207,6 +217,8 @@ slot acceptances against 64 in all and the per-host cap, requires one done per
 accepted request and per set invalidation, allows a line write only after a
 grant for that entry and a dirty done only after a write, and checks that
 egress never reports a snoop it was not given and that no queue overflows.
+It also requires the registers read for the expired slot to agree with the
+slot table whenever a timeout is judged.
 ``ak_snoop_requests_chk``, bound in the same file, checks that at most one
 request takes its slots a cycle and only with room at every target, that no
 cycle passes without a take while a request fits, that a set with an empty
@@ -216,13 +228,20 @@ only while the queue of its set is full.
 Implementation
 --------------
 
-Synthesized alone at full size in the 2H build at the slow corner, before the
-request queues were added, the engine takes about 109,000 cells and 22,800
-registers (15,100 um2), all in flops. The layout estimate meets 400 MHz with 7
-ps to spare on the combinational writeback check and 57 ps on the worst
-internal path (timeout to the slot free lists). With ideal clocks the paths
-from the window registers through the reverse translation miss by 200 ps under
-the 30% port budget. Inside the core they start at register outputs.
+Synthesized alone at full size at the slow corner, with the chip's
+constraints, the engine takes about 110,600 cells and 23,500 registers
+(15,300 um2) in the 2H build and 82,700 cells and 18,000 registers
+(11,400 um2) in the 1H build, all in flops. With ideal clocks the worst path
+between registers has 176 ps to spare in 2H (request queue count to the
+reverse translation stage) and 247 ps in 1H (an arrival to the slot's arrival
+count). The paths from the response stage into the slot free lists and tag
+free lists keep 336 ps (2H) and 415 ps (1H). Before the expired slot was read a
+cycle early, the paths from the timer's expired slot number into the free
+lists and slot states were the worst in 1H, at 204 ps.
+
+With ideal clocks the paths from the engine's input ports miss by up to 21 ps
+(1H) and 222 ps (2H) under the 30% port budget. Inside the core they start at
+register outputs.
 
 Verification
 ------------
