@@ -179,6 +179,26 @@ module ak_tracker_formal
     end
   end
 
+  // Every page host-biased and no flip, so no waiter list is ever used
+  ak_bias_if bias ();
+  ak_bias_flip_if bias_flip ();
+
+  assign bias.lookup_ready          = '1;
+  assign bias.cacheable_ready       = '1;
+  assign bias.result                = {NumLanes{BiasHost}};
+  assign bias.result_fill           = '0;
+  assign bias.result_lock           = '0;
+  assign bias.fill_release          = '0;
+  assign bias.lock_release          = '0;
+  assign bias.verdict               = BiasHost;
+  assign bias.verdict_lock          = '0;
+  assign bias.drain_valid           = 1'b0;
+  assign bias.drain_page            = '0;
+  assign bias_flip.probe_valid      = 1'b0;
+  assign bias_flip.probe_line       = '0;
+  assign bias_flip.inv_valid        = 1'b0;
+  assign bias_flip.inv_line         = '0;
+
   assign snoop.req_ready            = 1'b1;
   assign snoop.done_valid           = 1'b0;
   assign snoop.done                 = '0;
@@ -202,6 +222,8 @@ module ak_tracker_formal
       .alloc1       (alloc1),
       .filter       (filter),
       .snoop        (snoop),
+      .bias         (bias),
+      .bias_flip    (bias_flip),
       .rd_cmd0      (rd_cmd0),
       .rd_cmd1      (rd_cmd1),
       .wr_cmd0      (wr_cmd0),
