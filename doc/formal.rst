@@ -31,6 +31,11 @@ Operations               RD, WR and ATOMIC, each with or without poison
 Atomic fields            ADD, 64-bit, offset 0 (the tracker only copies them)
 Configuration            ``quota_max = 4`` on both lanes, ``internal_reserve = 0``
 Reset                    asserted in the first cycle, then held off
+Snoop filter             takes every pass at once and answers each one a
+                         cycle later with no holder, at most two a cycle
+Back-invalidate engine   always ready, never sends a snoop or a landing
+Bias unit                every page host-biased, no waiter list, no drain,
+                         probe or flip recall
 =======================  ==================================================
 
 The environment follows the interface contracts. Each rule is an assumption
@@ -129,27 +134,27 @@ against retirement. Both traces were read: the link stage finds the tail gone
 Results
 -------
 
-All tasks below ran in one ``formal/run.sh`` call on a shared machine. The
+All tasks below ran in one ``make formal`` call on a shared machine, on the tracker with its coherence and bias logic. The
 bounded tasks use ``abc bmc3`` after ``scorr`` and ``dc2`` have reduced the
 model, the cover task uses ``smtbmc`` with Yices.
 
 =========  ======================================  =======  =========  ======  ========
 Task       Assertions                              Kind     Depth      Result  Run time
 =========  ======================================  =======  =========  ======  ========
-response   ``single_response`` (both lanes),       bounded  11         pass    55 s
+response   ``single_response`` (both lanes),       bounded  11         pass    60 s
            ``single_atomic_issue``,
            ``single_read`` and ``single_write``
            (both channels)
-order      ``same_line_issue_order``,              bounded  11         pass    47 s
+order      ``same_line_issue_order``,              bounded  11         pass    50 s
            ``read_after_write``,
            ``same_line_write_order``,
            ``same_line_atomic_order``
-entries    ``entry_free`` (both lanes),            bounded  11         pass    25 s
+entries    ``entry_free`` (both lanes),            bounded  11         pass    57 s
            ``idle_only_when_empty``
-drain      ``drain_to_idle`` with                  bounded  44         pass    59 s
+drain      ``drain_to_idle`` with                  bounded  44         pass    195 s
            ``DRAIN_START = 2``,
            ``DRAIN_BOUND = 40``
-cover      all six covers                          cover    36         pass    46 s
+cover      all six covers                          cover    36         pass    370 s
 =========  ======================================  =======  =========  ======  ========
 
 No assertion failed on the tracker RTL, so no counterexample was found.
@@ -228,8 +233,10 @@ What is not proved
   predecessor), the error log, event pulses and ``init_done``. The bound
   checker ``ak_tracker_chk`` and the unit testbench cover these.
 * Registers without a reset read before they are written (see above).
-* The internal and snoop operations, which this version of the tracker does
-  not allocate.
+* Snoops, dirty landings, writebacks, victim recalls, the bias waiter lists,
+  drains and flip entries. The stand-ins above never start them, so the
+  proofs cover the tracker's request path with its filter pass only. The
+  unit testbench and the top-level tests cover the rest.
 
 Running
 -------
