@@ -16,7 +16,8 @@ Structure
    :header: "Module", "Job"
    :widths: 24 60
 
-   "``ak_accel_port``", "top: address checks and atomic decode as the address is taken, AW, W and AR input queues, opening on ``INIT_DONE`` and ``ENABLE``, owed write beats, error log merge"
+   "``ak_accel_port``", "top: opening on ``INIT_DONE`` and ``ENABLE``, held lines and bursts, owed write beats, error log merge"
+   "``ak_accel_input``", "address checks and atomic decode as the address is taken, AW, W and AR input queues"
    "``ak_accel_read_split``", "read burst and read slot allocation, one line read a cycle, read-side allocation for atomics"
    "``ak_accel_write_addr``", "write burst allocation, read-side request of atomics that return data"
    "``ak_accel_write_data``", "pairs W beats with their burst, strobe and poison checks, line writes and atomics with their operand slot"
@@ -53,11 +54,12 @@ prefix, and these lane-side interfaces.
    "``elog``", "``ak_elog_if.src``", "``elog_accel``"
    "``req_event``", "output", "``events[EvtLane1Req]``"
 
-In the 1H core the port's ``req_event`` drives event 1, host 1's error log
-and snoop interfaces are tied off, and the atomic unit's old values reach the
+The core places the port in ``ak_dcoh_lanes``, which holds both lanes. In the
+1H build the port's ``req_event`` drives event 1, host 1's error log and
+snoop interfaces are tied off, and the atomic unit's old values reach the
 port through ``amo_old_lane1`` because every source other than host 0 is
-routed there. The 2H core ties the ``acc_`` outputs low and leaves the inputs
-unread.
+routed there. In the 2H build the ``acc_`` outputs are tied low and the
+inputs are left unread.
 
 The port reads ``cfg.enable``, ``cfg.contained[SrcAccel]``,
 ``cfg.bias_table_base`` and ``cfg.bias_table_size``. It never writes back,

@@ -12,5 +12,6 @@ rtl/pkg/ak_pkg.sv
 -f rtl/egress/egress.f
 -f rtl/regs/regs.f
 -f rtl/accel/accel.f
+rtl/core/ak_dcoh_lanes.sv
 rtl/core/ak_dcoh_core.sv
 rtl/top/ak_dcoh_2h.sv

@@ -7,4 +7,5 @@ rtl/accel/ak_accel_intake.sv
 rtl/accel/ak_accel_read_return.sv
 rtl/accel/ak_accel_write_return.sv
 rtl/accel/ak_accel_lane.sv
+rtl/accel/ak_accel_input.sv
 rtl/accel/ak_accel_port.sv

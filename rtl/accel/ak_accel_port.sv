@@ -73,10 +73,6 @@ module ak_accel_port
   localparam int unsigned ReadWidth = $clog2(READ_BURSTS);
   localparam int unsigned SlotWidth = $clog2(READ_BEATS);
   localparam int unsigned WriteWidth = $clog2(WRITE_BURSTS);
-  localparam int unsigned AddrDepth = 2;
-  localparam int unsigned DataDepth = 4;
-  localparam int unsigned AddrCountWidth = $clog2(AddrDepth + 1);
-  localparam int unsigned DataCountWidth = $clog2(DataDepth + 1);
 
   // Lines held by reads and atomics, which may pass READ_BEATS by the
   // reservations of reads not yet split
@@ -99,7 +95,6 @@ module ak_accel_port
   end
 
   logic                              open_q;
-  logic        [  DpaGranuleWidth:0] bias_end_q;
   logic        [      OwedWidth-1:0] owed_q;
   logic        [ LineCountWidth-1:0] read_lines_q;
   logic        [WriteCountWidth-1:0] write_bursts_q;
@@ -110,34 +105,19 @@ module ak_accel_port
   logic                              read_line_sent;
 
   // INPUT QUEUES
-  ax_t                               aw_fields;
-  logic                              aw_atomic_ok;
-  logic                              aw_form_ok;
-  logic                              aw_in_table;
-  logic                              ar_form_ok;
-  logic                              ar_in_table;
-  atomic_t                           aw_atomic;
-  write_word_t                       aw_word;
+  axi_resp_e                         ar_resp;
+  logic                              aw_room;
   logic                              aw_head_valid;
   logic                              aw_head_ready;
   write_word_t                       aw_head;
-  logic                              aw_room;
-  ax_t                               ar_fields;
-  read_word_t                        ar_word;
-  logic                              ar_head_valid;
-  logic                              ar_head_ready;
-  read_word_t                        ar_head;
-  logic                              ar_room;
-  w_beat_t                           w_word;
+  logic                              w_room;
   logic                              w_head_valid;
   logic                              w_head_ready;
   w_beat_t                           w_head;
-  logic                              w_room;
-  logic        [ AddrCountWidth-1:0] unused_aw_count;
-  logic        [ AddrCountWidth-1:0] unused_ar_count;
-  logic        [ DataCountWidth-1:0] unused_w_count;
-  logic        [                2:0] unused_full;
-  logic        [                2:0] unused_empty;
+  logic                              ar_room;
+  logic                              ar_head_valid;
+  logic                              ar_head_ready;
+  read_word_t                        ar_head;
 
   // READ SIDE
   logic                              read_order_valid;
@@ -242,17 +222,6 @@ module ak_accel_port
   logic                              elog_valid_q;
   logic                              elog_load;
 
-  // BIAS TABLE END
-  // The end is kept in a register so that the address checks compare only.
-  // A change of BIAS_BASE or BIAS_SIZE reaches them one cycle late.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      bias_end_q <= '0;
-    end else begin
-      bias_end_q <= bias_table_end(cfg.bias_table_base, cfg.bias_table_size);
-    end
-  end
-
   // OPENING
   // Address channels follow INIT_DONE and ENABLE. Write data is taken for
   // accepted bursts only, so it follows them.
@@ -286,7 +255,7 @@ module ak_accel_port
       read_lines_q <= '0;
     end else begin
       read_lines_q <= read_lines_q +
-          ((ar_taken && (ar_word.verdict.resp == RespOkay)) ? LineCountWidth'(arlen) + 1'b1 : '0) +
+          ((ar_taken && (ar_resp == RespOkay)) ? LineCountWidth'(arlen) + 1'b1 : '0) +
           LineCountWidth'(atomic_slot_taken) - LineCountWidth'(read_line_sent);
     end
   end
@@ -309,95 +278,41 @@ module ak_accel_port
     end
   end
 
-  // INPUT QUEUES
-  assign aw_fields.id    = awid;
-  assign aw_fields.addr  = awaddr;
-  assign aw_fields.len   = awlen;
-  assign aw_fields.size  = awsize;
-  assign aw_fields.burst = awburst;
-  assign aw_fields.atop  = awatop;
-
-  assign ar_fields.id    = arid;
-  assign ar_fields.addr  = araddr;
-  assign ar_fields.len   = arlen;
-  assign ar_fields.size  = arsize;
-  assign ar_fields.burst = arburst;
-  assign ar_fields.atop  = '0;
-
-  // ADDRESS CHECKS
-  // The verdict is found as the address is taken, with the containment bit
-  // and bias table of that cycle, and travels with it through the queue.
-  always_comb begin
-    aw_atomic = decode_atomic(aw_fields, aw_atomic_ok);
-  end
-
-  assign aw_form_ok = (awatop != '0) ? aw_atomic_ok : line_burst_ok(aw_fields);
-  assign aw_in_table = in_bias_table(awaddr, cfg.bias_table_base, bias_end_q);
-  assign aw_word.ax = aw_fields;
-  assign aw_word.atomic = aw_atomic;
-  assign aw_word.verdict = decide(cfg.contained[SrcAccel], aw_form_ok, aw_in_table);
-
-  assign ar_form_ok = line_burst_ok(ar_fields);
-  assign ar_in_table = in_bias_table(araddr, cfg.bias_table_base, bias_end_q);
-  assign ar_word.ax = ar_fields;
-  assign ar_word.verdict = decide(cfg.contained[SrcAccel], ar_form_ok, ar_in_table);
-
-  assign w_word.data = wdata;
-  assign w_word.strobe = wstrb;
-  assign w_word.poison = wpoison;
-
-  ak_fifo #(
-      .WIDTH     ($bits(write_word_t)),
-      .DEPTH     (AddrDepth),
-      .OUTPUT_REG(1'b1)
-  ) u_aw_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(awvalid && awready),
-      .push_ready(aw_room),
-      .push_data (aw_word),
-      .pop_valid (aw_head_valid),
-      .pop_ready (aw_head_ready),
-      .pop_data  (aw_head),
-      .count     (unused_aw_count),
-      .full      (unused_full[0]),
-      .empty     (unused_empty[0])
-  );
-
-  ak_fifo #(
-      .WIDTH     ($bits(read_word_t)),
-      .DEPTH     (AddrDepth),
-      .OUTPUT_REG(1'b1)
-  ) u_ar_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(arvalid && arready),
-      .push_ready(ar_room),
-      .push_data (ar_word),
-      .pop_valid (ar_head_valid),
-      .pop_ready (ar_head_ready),
-      .pop_data  (ar_head),
-      .count     (unused_ar_count),
-      .full      (unused_full[1]),
-      .empty     (unused_empty[1])
-  );
-
-  ak_fifo #(
-      .WIDTH     ($bits(w_beat_t)),
-      .DEPTH     (DataDepth),
-      .OUTPUT_REG(1'b1)
-  ) u_w_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(wvalid && wready),
-      .push_ready(w_room),
-      .push_data (w_word),
-      .pop_valid (w_head_valid),
-      .pop_ready (w_head_ready),
-      .pop_data  (w_head),
-      .count     (unused_w_count),
-      .full      (unused_full[2]),
-      .empty     (unused_empty[2])
+  // ADDRESS CHECKS AND INPUT QUEUES
+  ak_accel_input u_input (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .awid         (awid),
+      .awaddr       (awaddr),
+      .awlen        (awlen),
+      .awsize       (awsize),
+      .awburst      (awburst),
+      .awatop       (awatop),
+      .aw_push      (awvalid && awready),
+      .aw_room      (aw_room),
+      .wdata        (wdata),
+      .wstrb        (wstrb),
+      .wpoison      (wpoison),
+      .w_push       (wvalid && wready),
+      .w_room       (w_room),
+      .arid         (arid),
+      .araddr       (araddr),
+      .arlen        (arlen),
+      .arsize       (arsize),
+      .arburst      (arburst),
+      .ar_push      (arvalid && arready),
+      .ar_room      (ar_room),
+      .ar_resp      (ar_resp),
+      .aw_head_valid(aw_head_valid),
+      .aw_head_ready(aw_head_ready),
+      .aw_head      (aw_head),
+      .w_head_valid (w_head_valid),
+      .w_head_ready (w_head_ready),
+      .w_head       (w_head),
+      .ar_head_valid(ar_head_valid),
+      .ar_head_ready(ar_head_ready),
+      .ar_head      (ar_head)
   );
 
   // READ SPLIT

@@ -89,8 +89,6 @@ module ak_dcoh_core
     output logic [NumMemChannels-1:0]                   mem_rready,
 
     // ACCELERATOR
-    // Inputs stay unread in the two-host build.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [    AccIdWidth-1:0] acc_awid,
     input  logic [  AccAddrWidth-1:0] acc_awaddr,
     input  logic [               7:0] acc_awlen,
@@ -123,7 +121,6 @@ module ak_dcoh_core
     output logic [AccPoisonWidth-1:0] acc_rpoison,
     output logic                      acc_rvalid,
     input  logic                      acc_rready,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // APB
     input  logic                    apb_psel,
@@ -146,7 +143,7 @@ module ak_dcoh_core
   logic                 idle;
   logic [NumEvents-1:0] events;
   logic [NumEvents-1:0] extra_events;
-  logic [    HOSTS-1:0] host_req_event;
+  logic                 host0_req_event;
   logic                 lane1_req_event;
   logic                 evt_atomic;
   logic                 evt_mem_read;
@@ -195,11 +192,7 @@ module ak_dcoh_core
 
   ak_rsp_if trk_rsp0 ();
   ak_rsp_if trk_rsp1 ();
-  ak_rsp_if err_rsp0 ();
-  ak_rsp_if err_rsp1 ();
 
-  ak_tag_free_if tag_free0 ();
-  ak_tag_free_if tag_free1 ();
   ak_bisnp_if bisnp0 ();
   ak_bisnp_if bisnp1 ();
   ak_birsp_if birsp0 ();
@@ -221,233 +214,111 @@ module ak_dcoh_core
   ak_elog_if elog_accel ();
   ak_elog_if elog_bias ();
 
-  // HOST 0
-  ak_host_ingress #(
-      .SOURCE   (SrcHost0),
-      .TWO_HOSTS(HOSTS == 2)
-  ) u_ingress0 (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .init_done   (init_done),
-      .req_valid   (host_req_valid[0]),
-      .req_ready   (host_req_ready[0]),
-      .req_opcode  (host_req_opcode[0]),
-      .req_tag     (host_req_tag[0]),
-      .req_addr    (host_req_addr[0]),
-      .req_credit  (host_req_credit[0]),
-      .rwd_valid   (host_rwd_valid[0]),
-      .rwd_ready   (host_rwd_ready[0]),
-      .rwd_opcode  (host_rwd_opcode[0]),
-      .rwd_tag     (host_rwd_tag[0]),
-      .rwd_addr    (host_rwd_addr[0]),
-      .rwd_amo_op  (host_rwd_amo_op[0]),
-      .rwd_amo_size(host_rwd_amo_size[0]),
-      .rwd_data    (host_rwd_data[0]),
-      .rwd_poison  (host_rwd_poison[0]),
-      .rwd_last    (host_rwd_last[0]),
-      .rwd_credit  (host_rwd_credit[0]),
-      .birsp_valid (host_birsp_valid[0]),
-      .birsp_ready (host_birsp_ready[0]),
-      .birsp_tag   (host_birsp_tag[0]),
-      .birsp_state (host_birsp_state[0]),
-      .birsp_data  (host_birsp_data[0]),
-      .birsp_poison(host_birsp_poison[0]),
-      .birsp_credit(host_birsp_credit[0]),
-      .alloc       (alloc_lane0),
-      .lbuf_wr     (lbuf_wr_lane0),
-      .opbuf_wr    (opbuf_wr_lane0),
-      .err_rsp     (err_rsp0),
-      .elog        (elog_ingress0),
-      .tag_free    (tag_free0),
-      .birsp       (birsp0),
-      .req_event   (host_req_event[0])
+  // HOST LANES
+  ak_dcoh_lanes #(
+      .HOSTS(HOSTS)
+  ) u_lanes (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg              (cfg),
+      .init_done        (init_done),
+      .host_req_valid   (host_req_valid),
+      .host_req_ready   (host_req_ready),
+      .host_req_opcode  (host_req_opcode),
+      .host_req_tag     (host_req_tag),
+      .host_req_addr    (host_req_addr),
+      .host_req_credit  (host_req_credit),
+      .host_rwd_valid   (host_rwd_valid),
+      .host_rwd_ready   (host_rwd_ready),
+      .host_rwd_opcode  (host_rwd_opcode),
+      .host_rwd_tag     (host_rwd_tag),
+      .host_rwd_addr    (host_rwd_addr),
+      .host_rwd_amo_op  (host_rwd_amo_op),
+      .host_rwd_amo_size(host_rwd_amo_size),
+      .host_rwd_data    (host_rwd_data),
+      .host_rwd_poison  (host_rwd_poison),
+      .host_rwd_last    (host_rwd_last),
+      .host_rwd_credit  (host_rwd_credit),
+      .host_birsp_valid (host_birsp_valid),
+      .host_birsp_ready (host_birsp_ready),
+      .host_birsp_tag   (host_birsp_tag),
+      .host_birsp_state (host_birsp_state),
+      .host_birsp_data  (host_birsp_data),
+      .host_birsp_poison(host_birsp_poison),
+      .host_birsp_credit(host_birsp_credit),
+      .host_ndr_valid   (host_ndr_valid),
+      .host_ndr_ready   (host_ndr_ready),
+      .host_ndr_opcode  (host_ndr_opcode),
+      .host_ndr_tag     (host_ndr_tag),
+      .host_ndr_err_code(host_ndr_err_code),
+      .host_ndr_credit  (host_ndr_credit),
+      .host_drs_valid   (host_drs_valid),
+      .host_drs_ready   (host_drs_ready),
+      .host_drs_tag     (host_drs_tag),
+      .host_drs_data    (host_drs_data),
+      .host_drs_poison  (host_drs_poison),
+      .host_drs_state   (host_drs_state),
+      .host_drs_credit  (host_drs_credit),
+      .host_bisnp_valid (host_bisnp_valid),
+      .host_bisnp_ready (host_bisnp_ready),
+      .host_bisnp_opcode(host_bisnp_opcode),
+      .host_bisnp_tag   (host_bisnp_tag),
+      .host_bisnp_addr  (host_bisnp_addr),
+      .host_bisnp_credit(host_bisnp_credit),
+      .acc_awid         (acc_awid),
+      .acc_awaddr       (acc_awaddr),
+      .acc_awlen        (acc_awlen),
+      .acc_awsize       (acc_awsize),
+      .acc_awburst      (acc_awburst),
+      .acc_awatop       (acc_awatop),
+      .acc_awvalid      (acc_awvalid),
+      .acc_awready      (acc_awready),
+      .acc_wdata        (acc_wdata),
+      .acc_wstrb        (acc_wstrb),
+      .acc_wlast        (acc_wlast),
+      .acc_wpoison      (acc_wpoison),
+      .acc_wvalid       (acc_wvalid),
+      .acc_wready       (acc_wready),
+      .acc_bid          (acc_bid),
+      .acc_bresp        (acc_bresp),
+      .acc_bvalid       (acc_bvalid),
+      .acc_bready       (acc_bready),
+      .acc_arid         (acc_arid),
+      .acc_araddr       (acc_araddr),
+      .acc_arlen        (acc_arlen),
+      .acc_arsize       (acc_arsize),
+      .acc_arburst      (acc_arburst),
+      .acc_arvalid      (acc_arvalid),
+      .acc_arready      (acc_arready),
+      .acc_rid          (acc_rid),
+      .acc_rdata        (acc_rdata),
+      .acc_rresp        (acc_rresp),
+      .acc_rlast        (acc_rlast),
+      .acc_rpoison      (acc_rpoison),
+      .acc_rvalid       (acc_rvalid),
+      .acc_rready       (acc_rready),
+      .alloc_lane0      (alloc_lane0),
+      .lbuf_wr_lane0    (lbuf_wr_lane0),
+      .opbuf_wr_lane0   (opbuf_wr_lane0),
+      .trk_rsp0         (trk_rsp0),
+      .lbuf_rd_egress0  (lbuf_rd_egress0),
+      .amo_old_host0    (amo_old_host0),
+      .bisnp0           (bisnp0),
+      .birsp0           (birsp0),
+      .elog_ingress0    (elog_ingress0),
+      .alloc_lane1      (alloc_lane1),
+      .lbuf_wr_lane1    (lbuf_wr_lane1),
+      .opbuf_wr_lane1   (opbuf_wr_lane1),
+      .trk_rsp1         (trk_rsp1),
+      .lbuf_rd_egress1  (lbuf_rd_egress1),
+      .amo_old_lane1    (amo_old_lane1),
+      .bisnp1           (bisnp1),
+      .birsp1           (birsp1),
+      .elog_ingress1    (elog_ingress1),
+      .elog_accel       (elog_accel),
+      .host0_req_event  (host0_req_event),
+      .lane1_req_event  (lane1_req_event)
   );
-
-  ak_host_egress u_egress0 (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .trk_rsp     (trk_rsp0),
-      .err_rsp     (err_rsp0),
-      .amo_rsp     (amo_old_host0),
-      .snoop       (bisnp0),
-      .lbuf_rd     (lbuf_rd_egress0),
-      .tag_free    (tag_free0),
-      .ndr_valid   (host_ndr_valid[0]),
-      .ndr_ready   (host_ndr_ready[0]),
-      .ndr_opcode  (host_ndr_opcode[0]),
-      .ndr_tag     (host_ndr_tag[0]),
-      .ndr_err_code(host_ndr_err_code[0]),
-      .ndr_credit  (host_ndr_credit[0]),
-      .drs_valid   (host_drs_valid[0]),
-      .drs_ready   (host_drs_ready[0]),
-      .drs_tag     (host_drs_tag[0]),
-      .drs_data    (host_drs_data[0]),
-      .drs_poison  (host_drs_poison[0]),
-      .drs_state   (host_drs_state[0]),
-      .drs_credit  (host_drs_credit[0]),
-      .bisnp_valid (host_bisnp_valid[0]),
-      .bisnp_ready (host_bisnp_ready[0]),
-      .bisnp_opcode(host_bisnp_opcode[0]),
-      .bisnp_tag   (host_bisnp_tag[0]),
-      .bisnp_addr  (host_bisnp_addr[0]),
-      .bisnp_credit(host_bisnp_credit[0])
-  );
-
-  // LANE 1
-  if (HOSTS == 2) begin : g_host1
-    ak_host_ingress #(
-        .SOURCE   (SrcHost1),
-        .TWO_HOSTS(1'b1)
-    ) u_ingress1 (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .cfg         (cfg),
-        .init_done   (init_done),
-        .req_valid   (host_req_valid[HOSTS-1]),
-        .req_ready   (host_req_ready[HOSTS-1]),
-        .req_opcode  (host_req_opcode[HOSTS-1]),
-        .req_tag     (host_req_tag[HOSTS-1]),
-        .req_addr    (host_req_addr[HOSTS-1]),
-        .req_credit  (host_req_credit[HOSTS-1]),
-        .rwd_valid   (host_rwd_valid[HOSTS-1]),
-        .rwd_ready   (host_rwd_ready[HOSTS-1]),
-        .rwd_opcode  (host_rwd_opcode[HOSTS-1]),
-        .rwd_tag     (host_rwd_tag[HOSTS-1]),
-        .rwd_addr    (host_rwd_addr[HOSTS-1]),
-        .rwd_amo_op  (host_rwd_amo_op[HOSTS-1]),
-        .rwd_amo_size(host_rwd_amo_size[HOSTS-1]),
-        .rwd_data    (host_rwd_data[HOSTS-1]),
-        .rwd_poison  (host_rwd_poison[HOSTS-1]),
-        .rwd_last    (host_rwd_last[HOSTS-1]),
-        .rwd_credit  (host_rwd_credit[HOSTS-1]),
-        .birsp_valid (host_birsp_valid[HOSTS-1]),
-        .birsp_ready (host_birsp_ready[HOSTS-1]),
-        .birsp_tag   (host_birsp_tag[HOSTS-1]),
-        .birsp_state (host_birsp_state[HOSTS-1]),
-        .birsp_data  (host_birsp_data[HOSTS-1]),
-        .birsp_poison(host_birsp_poison[HOSTS-1]),
-        .birsp_credit(host_birsp_credit[HOSTS-1]),
-        .alloc       (alloc_lane1),
-        .lbuf_wr     (lbuf_wr_lane1),
-        .opbuf_wr    (opbuf_wr_lane1),
-        .err_rsp     (err_rsp1),
-        .elog        (elog_ingress1),
-        .tag_free    (tag_free1),
-        .birsp       (birsp1),
-        .req_event   (host_req_event[HOSTS-1])
-    );
-
-    ak_host_egress u_egress1 (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .trk_rsp     (trk_rsp1),
-        .err_rsp     (err_rsp1),
-        .amo_rsp     (amo_old_lane1),
-        .snoop       (bisnp1),
-        .lbuf_rd     (lbuf_rd_egress1),
-        .tag_free    (tag_free1),
-        .ndr_valid   (host_ndr_valid[HOSTS-1]),
-        .ndr_ready   (host_ndr_ready[HOSTS-1]),
-        .ndr_opcode  (host_ndr_opcode[HOSTS-1]),
-        .ndr_tag     (host_ndr_tag[HOSTS-1]),
-        .ndr_err_code(host_ndr_err_code[HOSTS-1]),
-        .ndr_credit  (host_ndr_credit[HOSTS-1]),
-        .drs_valid   (host_drs_valid[HOSTS-1]),
-        .drs_ready   (host_drs_ready[HOSTS-1]),
-        .drs_tag     (host_drs_tag[HOSTS-1]),
-        .drs_data    (host_drs_data[HOSTS-1]),
-        .drs_poison  (host_drs_poison[HOSTS-1]),
-        .drs_state   (host_drs_state[HOSTS-1]),
-        .drs_credit  (host_drs_credit[HOSTS-1]),
-        .bisnp_valid (host_bisnp_valid[HOSTS-1]),
-        .bisnp_ready (host_bisnp_ready[HOSTS-1]),
-        .bisnp_opcode(host_bisnp_opcode[HOSTS-1]),
-        .bisnp_tag   (host_bisnp_tag[HOSTS-1]),
-        .bisnp_addr  (host_bisnp_addr[HOSTS-1]),
-        .bisnp_credit(host_bisnp_credit[HOSTS-1])
-    );
-  end else begin : g_accel
-    ak_accel_port u_accel (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .cfg      (cfg),
-        .init_done(init_done),
-        .awid     (acc_awid),
-        .awaddr   (acc_awaddr),
-        .awlen    (acc_awlen),
-        .awsize   (acc_awsize),
-        .awburst  (acc_awburst),
-        .awatop   (acc_awatop),
-        .awvalid  (acc_awvalid),
-        .awready  (acc_awready),
-        .wdata    (acc_wdata),
-        .wstrb    (acc_wstrb),
-        .wlast    (acc_wlast),
-        .wpoison  (acc_wpoison),
-        .wvalid   (acc_wvalid),
-        .wready   (acc_wready),
-        .bid      (acc_bid),
-        .bresp    (acc_bresp),
-        .bvalid   (acc_bvalid),
-        .bready   (acc_bready),
-        .arid     (acc_arid),
-        .araddr   (acc_araddr),
-        .arlen    (acc_arlen),
-        .arsize   (acc_arsize),
-        .arburst  (acc_arburst),
-        .arvalid  (acc_arvalid),
-        .arready  (acc_arready),
-        .rid      (acc_rid),
-        .rdata    (acc_rdata),
-        .rresp    (acc_rresp),
-        .rlast    (acc_rlast),
-        .rpoison  (acc_rpoison),
-        .rvalid   (acc_rvalid),
-        .rready   (acc_rready),
-        .alloc    (alloc_lane1),
-        .lbuf_wr  (lbuf_wr_lane1),
-        .opbuf_wr (opbuf_wr_lane1),
-        .trk_rsp  (trk_rsp1),
-        .lbuf_rd  (lbuf_rd_egress1),
-        .amo_rsp  (amo_old_lane1),
-        .elog     (elog_accel),
-        .req_event(lane1_req_event)
-    );
-
-    // Host 1 has no ingress or egress in this build
-    assign elog_ingress1.valid = 1'b0;
-    assign elog_ingress1.entry = '0;
-    assign elog_ingress1.lost  = 1'b0;
-    assign birsp1.valid        = 1'b0;
-    assign birsp1.rsp          = '0;
-    assign birsp1.arrived      = 1'b0;
-    assign birsp1.arrived_tag  = '0;
-    assign bisnp1.ready        = 1'b0;
-    assign bisnp1.sent         = 1'b0;
-  end
-
-  // The 2H build has no accelerator port, so its outputs stay low
-  if (HOSTS == 2) begin : g_no_accel
-    assign lane1_req_event  = host_req_event[HOSTS-1];
-
-    assign acc_awready      = 1'b0;
-    assign acc_wready       = 1'b0;
-    assign acc_bid          = '0;
-    assign acc_bresp        = '0;
-    assign acc_bvalid       = 1'b0;
-    assign acc_arready      = 1'b0;
-    assign acc_rid          = '0;
-    assign acc_rdata        = '0;
-    assign acc_rresp        = '0;
-    assign acc_rlast        = 1'b0;
-    assign acc_rpoison      = '0;
-    assign acc_rvalid       = 1'b0;
-
-    assign elog_accel.valid = 1'b0;
-    assign elog_accel.entry = '0;
-    assign elog_accel.lost  = 1'b0;
-  end
 
   // SNOOP FILTER AND BACK-INVALIDATE ENGINE
   ak_snoop_filter #(
@@ -687,7 +558,7 @@ module ak_dcoh_core
   // REGISTERS
   always_comb begin
     events = '0;
-    events[EvtHost0Req] = host_req_event[0];
+    events[EvtHost0Req] = host0_req_event;
     events[EvtLane1Req] = lane1_req_event;
     events[EvtAtomic] = evt_atomic;
     events[EvtMemRead] = evt_mem_read;
