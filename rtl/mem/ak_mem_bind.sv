@@ -14,9 +14,8 @@ bind ak_mem_id_lists ak_mem_id_lists_chk #(
 );
 
 bind ak_mem_channel ak_mem_channel_chk #(
-    .CHANNEL     (CHANNEL),
-    .TRACKERS    (TRACKERS),
-    .TABLE_WRITES(TABLE_WRITES)
+    .CHANNEL (CHANNEL),
+    .TRACKERS(TRACKERS)
 ) u_ak_mem_channel_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -42,7 +41,6 @@ bind ak_mem_channel ak_mem_channel_chk #(
     .slot_rd_req_valid (slot_rd.req_valid),
     .slot_rd_req_ready (slot_rd.req_ready),
     .slot_rd_req_entry (slot_rd.req_entry),
-    .slot_rd_rsp_valid (slot_rd.rsp_valid),
     .bias_rd_valid     (bias.rd_valid),
     .bias_rd_ready     (bias.rd_ready),
     .bias_rd_line      (bias.rd_line),
@@ -90,21 +88,37 @@ bind ak_mem_channel ak_mem_channel_chk #(
     .rready            (rready),
     .read_head_valid   (read_head_valid),
     .read_pop          (read_pop),
-    .write_head_valid  (write_head_valid),
-    .write_pop         (b_valid_q),
-    .slot_read_pending (slot_read_pending_q),
-    .w_push_ready      (w_push_ready),
-    .aw_ahead          (aw_ahead_q),
-    .w_table           (w_head.table_line),
     .rd_accept         (rd_accept),
     .table_rd_accept   (table_rd_accept),
     .ar_push_id        (ar_push.id),
     .r_table           (r_table),
-    .r_table_match     (r_table_match),
-    .wr_accept         (wr_accept),
-    .table_wr_accept   (table_wr_accept),
-    .aw_push_id        (aw_push.id),
-    .b_table           (b_table),
-    .b_table_match     (b_table_match),
-    .table_wr_busy     (table_wr_valid_q)
+    .r_table_match     (r_table_match)
+);
+
+bind ak_mem_write_side ak_mem_write_side_chk #(
+    .TABLE_WRITES(TABLE_WRITES)
+) u_ak_mem_write_side_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .bid              (bid),
+    .bvalid           (bvalid),
+    .bready           (bready),
+    .wdata            (wdata),
+    .wstrb            (wstrb),
+    .wlast            (wlast),
+    .wuser            (wuser),
+    .wvalid           (wvalid),
+    .slot_rd_rsp_valid(slot_rd.rsp_valid),
+    .write_head_valid (write_head_valid),
+    .write_pop        (b_valid_q),
+    .slot_read_pending(slot_read_pending_q),
+    .w_push_ready     (w_push_ready),
+    .aw_ahead         (aw_ahead_q),
+    .w_table          (w_head.table_line),
+    .wr_accept        (wr_accept),
+    .table_wr_accept  (table_wr_accept),
+    .aw_push_id       (aw_push.id),
+    .b_table          (b_table),
+    .b_table_match    (b_table_match),
+    .table_wr_busy    (table_wr_valid_q)
 );

@@ -2,9 +2,8 @@
 module ak_mem_channel_chk
   import ak_pkg::*;
 #(
-    parameter int unsigned CHANNEL = 0,
-    parameter int unsigned TRACKERS = MaxTrackers,
-    parameter int unsigned TABLE_WRITES = 32
+    parameter int unsigned CHANNEL  = 0,
+    parameter int unsigned TRACKERS = MaxTrackers
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,7 +33,6 @@ module ak_mem_channel_chk
     input logic                  slot_rd_req_valid,
     input logic                  slot_rd_req_ready,
     input logic [EntryWidth-1:0] slot_rd_req_entry,
-    input logic                  slot_rd_rsp_valid,
 
     // BIAS TABLE PORT
     input logic                     bias_rd_valid,
@@ -88,25 +86,13 @@ module ak_mem_channel_chk
     // INTERNAL
     input logic read_head_valid,
     input logic read_pop,
-    input logic write_head_valid,
-    input logic write_pop,
-    input logic slot_read_pending,
-    input logic w_push_ready,
-    input logic [EntryWidth:0] aw_ahead,
-    input logic w_table,
 
     // ORDER SORTING
     input logic                       rd_accept,
     input logic                       table_rd_accept,
     input logic [     MemIdWidth-1:0] ar_push_id,
     input logic                       r_table,
-    input logic [BiasFillBuffers-1:0] r_table_match,
-    input logic                       wr_accept,
-    input logic                       table_wr_accept,
-    input logic [     MemIdWidth-1:0] aw_push_id,
-    input logic                       b_table,
-    input logic [   TABLE_WRITES-1:0] b_table_match,
-    input logic [   TABLE_WRITES-1:0] table_wr_busy
+    input logic [BiasFillBuffers-1:0] r_table_match
 );
 
   localparam int unsigned CountWidth = EntryWidth + 2;
@@ -165,15 +151,6 @@ module ak_mem_channel_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       arvalid |-> arlen == '0 && arsize == 3'd6 && arburst == 2'b01 && araddr[5:0] == '0)
   else $error("ak_mem_channel: AR is not one aligned 64-byte INCR beat");
-
-  a_w_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wlast && (w_table || wstrb == '1))
-  else $error("ak_mem_channel: W is not a full last beat");
-
-  a_w_table_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wvalid && w_table |-> !wuser && wdata == {LineBytes{wdata[7:0]}})
-  else $error("ak_mem_channel: table write poisoned or not one byte value");
 
   a_r_single_beat :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> rlast)
@@ -303,10 +280,6 @@ module ak_mem_channel_chk
   assert property (@(posedge clk) disable iff (!rst_n) read_pop |-> read_head_valid)
   else $error("ak_mem_channel: R beat for an ID with no read outstanding");
 
-  a_b_known_id :
-  assert property (@(posedge clk) disable iff (!rst_n) write_pop |-> write_head_valid)
-  else $error("ak_mem_channel: B for an ID with no write outstanding");
-
   a_rd_cpl_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_wr_valid && slot_wr_ready |=> cpl_rd_valid)
@@ -326,14 +299,6 @@ module ak_mem_channel_chk
       slot_rd_req_entry
   ))
   else $error("ak_mem_channel: slot read dropped or changed before ready");
-
-  a_slot_rd_response :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_rd_rsp_valid == slot_read_pending)
-  else $error("ak_mem_channel: slot read data out of step with its request");
-
-  a_w_room :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_read_pending |-> w_push_ready)
-  else $error("ak_mem_channel: slot read data arrived with the W queue full");
 
   // BIAS TABLE PORT
   a_table_rd_held :
@@ -406,36 +371,22 @@ module ak_mem_channel_chk
   assert property (@(posedge clk) disable iff (!rst_n) bias_wr_done_valid |-> table_writes_q != '0)
   else $error("ak_mem_channel: table write response with no table write outstanding");
 
-  a_table_wr_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) table_wr_accept |-> table_wr_busy != '1)
-  else $error("ak_mem_channel: table write issued with every order slot busy");
-
   a_r_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(r_table_match))
   else $error("ak_mem_channel: two table reads claim one beat");
-
-  a_b_one_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(b_table_match))
-  else $error("ak_mem_channel: two table writes claim one response");
 
   a_one_ar_push :
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_accept && table_rd_accept))
   else $error("ak_mem_channel: tracker and table read issued in one cycle");
 
-  a_one_aw_push :
-  assert property (@(posedge clk) disable iff (!rst_n) !(wr_accept && table_wr_accept))
-  else $error("ak_mem_channel: tracker and table write issued in one cycle");
-
   // Reference order of every ID, kept as queues of owners (1 for a table
-  // line), which the response sorting must match.
-  bit read_owner_q [NumIds][$];
-  bit write_owner_q[NumIds][$];
+  // line), which the read sorting must match.
+  bit read_owner_q[NumIds][$];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int id = 0; id < NumIds; id++) begin
         read_owner_q[id].delete();
-        write_owner_q[id].delete();
       end
     end else begin
       if (rvalid && rready) begin
@@ -452,30 +403,7 @@ module ak_mem_channel_chk
       if (rd_accept || table_rd_accept) begin
         read_owner_q[ar_push_id].push_back(table_rd_accept);
       end
-      if (bvalid && bready) begin
-        if (write_owner_q[bid].size() == 0) begin
-          $error("ak_mem_channel: B on ID %0d with no write outstanding", bid);
-        end else begin
-          if (write_owner_q[bid][0] != b_table) begin
-            $error("ak_mem_channel: B on ID %0d given to the %s", bid,
-                   b_table ? "table" : "tracker");
-          end
-          write_owner_q[bid].pop_front();
-        end
-      end
-      if (wr_accept || table_wr_accept) begin
-        write_owner_q[aw_push_id].push_back(table_wr_accept);
-      end
     end
   end
-
-  // AW AHEAD OF W
-  // At most the queued write commands and the W beats in flight can have
-  // their AW out, which keeps the ahead count far inside its width.
-  localparam int unsigned AheadLimit = 10;
-
-  a_aw_ahead_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_ahead <= (EntryWidth + 1)'(AheadLimit))
-  else $error("ak_mem_channel: more than %0d AW bursts ahead of their W", AheadLimit);
 
 endmodule
