@@ -54,29 +54,36 @@ Measured by ``make synth`` on the RTL as it stands. Each build writes ``summary.
 worst 10 endpoints, the RAM macros and the wrapper check into ``build/synth/<build>/``.
 
 The runs hold the whole design as the builds list it today: host ingress and egress, the tracker
-with its coherence logic, the snoop filter (4,096 sets of 16 ways in 8 banks of SRAM macros), the
-back-invalidate engine, the memory channels, the line and operand buffers, the atomic unit and the
-register block. The bias unit and the accelerator port are not wired into the builds yet, so they
-are not in these runs.
+with its coherence and bias logic, the snoop filter (4,096 sets of 16 ways in 8 banks of SRAM
+macros), the back-invalidate engine, the bias unit, the memory channels, the line and operand
+buffers, the atomic unit, the register block and, in 1H, the accelerator port.
 
 =====================  ============  ============
 Figure                 ak_dcoh_1h    ak_dcoh_2h
 =====================  ============  ============
-Cells                  850,652       1,045,159
-Registers              126,710       158,154
-Area (um2)             234,865       265,230
-Macro area (um2)       118,747       122,954
-RAM macros             91            126
-Worst slack (ps)       -357.8        -448.5
-Total negative (ps)    -316,542      -11,995
-Estimated slack (ps)   +11           +32
-Worst reset path (ps)  -121.0        +486.7
+Cells                  1,252,135     1,163,305
+Registers              203,416       174,444
+Area (um2)             303,871       290,267
+Macro area (um2)       131,956       131,760
+RAM macros             139           158
+Worst slack (ps)       -276.1        -493.0
+Total negative (ps)    -362,318      -691,028
+Estimated slack (ps)   -7            -230
+Worst reset path (ps)  +22.2         -327.6
 =====================  ============  ============
 
-The RAM macros of the 1H build are 32 ``fakeram7_256x256`` (snoop filter, 4 per bank), 16
-``fakeram7_64x256`` (line buffer), 8 ``fakeregfile_128x64`` (operand buffer), 26
-``fakeregfile_32x46`` (RwD input FIFO and writeback FIFO, 13 each) and 9 ``fakeregfile_64x64``
-(BIRsp input FIFO). The 2H build has the same plus the second host's input FIFOs.
+The worst paths of both builds are now in the bias unit's hot-page detector, from the registered
+page of each lane's atomic through the compare against the 16 entries, the free entry pick and the
+count into the entries (34 logic levels in 1H, 39 in 2H). The summary lists only the worst 10
+endpoints, all of them there, so the table under Remaining paths comes from the runs before the
+bias unit and the accelerator port were wired in.
+
+Before the bias unit and the accelerator port, the RAM macros of the 1H build were 32
+``fakeram7_256x256`` (snoop filter, 4 per bank), 16 ``fakeram7_64x256`` (line buffer), 8
+``fakeregfile_128x64`` (operand buffer), 26 ``fakeregfile_32x46`` (RwD input FIFO and writeback
+FIFO, 13 each) and 9 ``fakeregfile_64x64`` (BIRsp input FIFO), and the 2H build had the same plus
+the second host's input FIFOs. The bias cache adds 32 ``fakeregfile_128x64`` in both builds, and
+the accelerator port 16 more in 1H.
 
 Request path
 ------------
