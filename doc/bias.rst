@@ -163,12 +163,21 @@ Hot-page detector
 
 The detector has 16 entries of (page, count, first cycle, old). It is fed one
 cycle after the link stage by every atomic lookup answered ``BiasHost`` on a
-page inside the table, lane 0 first. A matched live entry counts up, a
-matched old entry restarts at 1, and a new page takes the lowest entry that
-is free or old. The age of each entry is compared with ``FLIP_WINDOW`` one
-cycle ahead and kept in ``old``, which keeps the subtraction out of the
-counting path and lets an entry left alone longer than the 16-bit counter
-wraps still read as old. The new counts are compared with
+page inside the table, lane 0 first. It runs in two stages:
+
+- The compare stage compares both pages with the 16 entries and registers
+  the results. An entry that the count stage writes in the same cycle is
+  compared with that stage's page instead, so a page written in the cycle
+  before still matches.
+- The count stage, one cycle later, counts and writes. A matched live entry
+  counts up, a matched old entry restarts at 1, and a new page takes the
+  lowest entry that is free or old. Ages and the free pick come from the
+  entries as they are in this stage.
+
+The age of each entry is compared with ``FLIP_WINDOW`` one cycle ahead and
+kept in ``old``, which keeps the subtraction out of the counting path and
+lets an entry left alone longer than the 16-bit counter wraps still read as
+old. The new counts are compared with
 ``FLIP_THRESHOLD`` in the next cycle, and a count that reaches it raises a
 one-cycle request another cycle later. The sequencer accepts it only when it
 is idle, no device-to-host flip is queued, no clear runs, a lock is free, no

@@ -32,6 +32,39 @@ module ak_bias_hot
     return (count == '1) ? count : count + 1'b1;
   endfunction
 
+  // COMPARE STAGE
+  // Both pages are compared with the 16 entries here and the results kept
+  // for the count stage a cycle later. Entries written by the count stage in
+  // this cycle are compared with that stage's pages instead, so a page
+  // written last cycle still matches.
+  logic [NumLanes-1:0]                    compare_valid_q;
+  logic [NumLanes-1:0][PageAddrWidth-1:0] compare_page_q;
+  logic [NumLanes-1:0][   HotEntries-1:0] compare_equal_q;
+  logic [NumLanes-1:0][     NumLanes-1:0] compare_recent_q;
+  logic                                   compare_same_q;
+  logic [NumLanes-1:0][   HotEntries-1:0] write_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      compare_valid_q <= '0;
+    end else begin
+      compare_valid_q <= feed_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    compare_page_q <= feed_page;
+    compare_same_q <= feed_page[1] == feed_page[0];
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int entry = 0; entry < HotEntries; entry++) begin
+        compare_equal_q[lane][entry] <= page_q[entry] == feed_page[lane];
+      end
+      for (int writer = 0; writer < NumLanes; writer++) begin
+        compare_recent_q[lane][writer] <= compare_page_q[writer] == feed_page[lane];
+      end
+    end
+  end
+
   // AGE
   // Each entry's age is compared against the window one cycle ahead and the
   // result kept in old_q, which keeps the subtraction out of the counting
@@ -47,78 +80,131 @@ module ak_bias_hot
     end
   end
 
+  // FREE PICK
+  // The lowest and second lowest free entries, so lane 1 can skip the one
+  // lane 0 takes without a second search. Each bit looks at all lower bits
+  // at once, which keeps the pick a tree rather than a chain over 16 entries.
+  logic [HotEntries-1:0] free;
+  logic [HotEntries-1:0] free_first;
+  logic [HotEntries-1:0] free_rest;
+  logic [HotEntries-1:0] free_second;
+
+  always_comb begin
+    free = ~live;
+    for (int entry = 0; entry < HotEntries; entry++) begin
+      free_first[entry] = free[entry] && ((free & HotEntries'((1 << entry) - 1)) == '0);
+    end
+    free_rest = free & ~free_first;
+    for (int entry = 0; entry < HotEntries; entry++) begin
+      free_second[entry] = free_rest[entry] && ((free_rest & HotEntries'((1 << entry) - 1)) == '0);
+    end
+  end
+
+  // MATCH
+  logic [NumLanes-1:0][HotEntries-1:0] match_entries;
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int entry = 0; entry < HotEntries; entry++) begin
+        if (write_q[0][entry] || write_q[1][entry]) begin
+          match_entries[lane][entry] = valid_q[entry] &&
+              (write_q[1][entry] ? compare_recent_q[lane][1] : compare_recent_q[lane][0]);
+        end else begin
+          match_entries[lane][entry] = valid_q[entry] && compare_equal_q[lane][entry];
+        end
+      end
+    end
+  end
+
   // LANE 0
+  // A valid page sits in one entry only, so the matches are one-hot.
   logic                     match0;
-  logic [HotIndexWidth-1:0] match0_entry;
   logic                     free0;
-  logic [HotIndexWidth-1:0] free0_entry;
+  logic [   HotEntries-1:0] select0;
   logic                     use0;
   logic [HotIndexWidth-1:0] entry0;
   logic [HotCountWidth-1:0] count0;
   logic                     restart0;
 
   always_comb begin
-    match0 = 1'b0;
-    match0_entry = '0;
-    free0 = 1'b0;
-    free0_entry = '0;
-    for (int entry = HotEntries - 1; entry >= 0; entry--) begin
-      if (valid_q[entry] && (page_q[entry] == feed_page[0])) begin
-        match0 = 1'b1;
-        match0_entry = HotIndexWidth'(entry);
+    logic [HotCountWidth-1:0] matched_count;
+    matched_count = '0;
+    entry0 = '0;
+    match0 = |match_entries[0];
+    free0 = |free_first;
+    select0 = match0 ? match_entries[0] : free_first;
+    use0 = compare_valid_q[0] && (match0 || free0);
+    restart0 = !(match0 && |(match_entries[0] & live));
+    for (int entry = 0; entry < HotEntries; entry++) begin
+      if (match_entries[0][entry]) begin
+        matched_count |= count_q[entry];
       end
-      if (!live[entry]) begin
-        free0 = 1'b1;
-        free0_entry = HotIndexWidth'(entry);
+      if (select0[entry]) begin
+        entry0 |= HotIndexWidth'(entry);
       end
     end
-    use0 = feed_valid[0] && (match0 || free0);
-    entry0 = match0 ? match0_entry : free0_entry;
-    restart0 = !(match0 && live[match0_entry]);
-    count0 = restart0 ? HotCountWidth'(1) : count_up(count_q[match0_entry]);
+    count0 = restart0 ? HotCountWidth'(1) : count_up(matched_count);
   end
 
   // LANE 1
   // A second atomic to lane 0's page in the same cycle has age 0. An entry
   // that lane 0 takes over for a new page is no longer free nor a match.
   logic                     same1;
+  logic [   HotEntries-1:0] taken0;
+  logic [   HotEntries-1:0] match1_entries;
   logic                     match1;
-  logic [HotIndexWidth-1:0] match1_entry;
+  logic [   HotEntries-1:0] free1_entries;
   logic                     free1;
-  logic [HotIndexWidth-1:0] free1_entry;
+  logic [   HotEntries-1:0] select1;
   logic                     use1;
   logic [HotIndexWidth-1:0] entry1;
   logic [HotCountWidth-1:0] count1;
   logic                     restart1;
 
   always_comb begin
-    same1 = use0 && (feed_page[1] == feed_page[0]);
-    match1 = 1'b0;
-    match1_entry = '0;
-    free1 = 1'b0;
-    free1_entry = '0;
-    for (int entry = HotEntries - 1; entry >= 0; entry--) begin
-      if (!(use0 && (entry0 == HotIndexWidth'(entry)))) begin
-        if (valid_q[entry] && (page_q[entry] == feed_page[1])) begin
-          match1 = 1'b1;
-          match1_entry = HotIndexWidth'(entry);
-        end
-        if (!live[entry]) begin
-          free1 = 1'b1;
-          free1_entry = HotIndexWidth'(entry);
-        end
+    logic [HotCountWidth-1:0] matched_count;
+    matched_count = '0;
+    entry1 = '0;
+    same1 = use0 && compare_same_q;
+    taken0 = use0 ? select0 : '0;
+    match1_entries = match_entries[1] & ~taken0;
+    match1 = |match1_entries;
+    free1_entries = |(free_first & taken0) ? free_second : free_first;
+    free1 = |free1_entries;
+    for (int entry = 0; entry < HotEntries; entry++) begin
+      if (match1_entries[entry]) begin
+        matched_count |= count_q[entry];
       end
     end
     if (same1) begin
-      use1 = feed_valid[1];
-      entry1 = entry0;
+      select1 = select0;
+      use1 = compare_valid_q[1];
       restart1 = window == '0;
       count1 = restart1 ? HotCountWidth'(1) : count_up(count0);
     end else begin
-      use1 = feed_valid[1] && (match1 || free1);
-      entry1 = match1 ? match1_entry : free1_entry;
-      restart1 = !(match1 && live[match1_entry]);
-      count1 = restart1 ? HotCountWidth'(1) : count_up(count_q[match1_entry]);
+      select1 = match1 ? match1_entries : free1_entries;
+      use1 = compare_valid_q[1] && (match1 || free1);
+      restart1 = !(match1 && |(match1_entries & live));
+      count1 = restart1 ? HotCountWidth'(1) : count_up(matched_count);
+    end
+    for (int entry = 0; entry < HotEntries; entry++) begin
+      if (select1[entry]) begin
+        entry1 |= HotIndexWidth'(entry);
+      end
+    end
+  end
+
+  // WRITES
+  logic [NumLanes-1:0][HotEntries-1:0] write;
+
+  assign write[0] = use0 ? select0 : '0;
+  assign write[1] = use1 ? select1 : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_q <= '0;
+    end else begin
+      write_q <= write;
     end
   end
 
@@ -145,8 +231,8 @@ module ak_bias_hot
   always_ff @(posedge clk) begin
     counted_count_q[0] <= count0;
     counted_count_q[1] <= count1;
-    counted_page_q[0]  <= feed_page[0];
-    counted_page_q[1]  <= feed_page[1];
+    counted_page_q[0]  <= compare_page_q[0];
+    counted_page_q[1]  <= compare_page_q[1];
     counted_entry_q[0] <= entry0;
     counted_entry_q[1] <= entry1;
   end
@@ -184,42 +270,38 @@ module ak_bias_hot
     end else begin
       now_q <= now_q + 1'b1;
       old_q <= old_next;
-      // A restarted count is one cycle old in the next cycle
-      if (use0 && restart0) begin
-        old_q[entry0] <= window <= HotTimeWidth'(1);
-      end
-      if (use1 && restart1) begin
-        old_q[entry1] <= window <= HotTimeWidth'(1);
-      end
-      if (use0) begin
-        valid_q[entry0] <= 1'b1;
-      end
-      if (use1) begin
-        valid_q[entry1] <= 1'b1;
+      for (int entry = 0; entry < HotEntries; entry++) begin
+        // A restarted count is one cycle old in the next cycle
+        if ((write[0][entry] && restart0) || (write[1][entry] && restart1)) begin
+          old_q[entry] <= window <= HotTimeWidth'(1);
+        end
+        if (write[0][entry] || write[1][entry]) begin
+          valid_q[entry] <= 1'b1;
+        end
       end
       // An accepted page is being flipped and stops counting, unless a lane
       // took its entry over for another page in the same cycle.
       if (accept_clear &&
-          !(use0 && (entry0 == trigger_entry_q) && (feed_page[0] != trigger_page_q)) &&
-          !(use1 && (entry1 == trigger_entry_q) && (feed_page[1] != trigger_page_q))) begin
+          !(write[0][trigger_entry_q] && (compare_page_q[0] != trigger_page_q)) &&
+          !(write[1][trigger_entry_q] && (compare_page_q[1] != trigger_page_q))) begin
         valid_q[trigger_entry_q] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (use0) begin
-      page_q[entry0]  <= feed_page[0];
-      count_q[entry0] <= count0;
-      if (restart0) begin
-        first_q[entry0] <= now_q;
+    for (int entry = 0; entry < HotEntries; entry++) begin
+      if (write[1][entry]) begin
+        page_q[entry]  <= compare_page_q[1];
+        count_q[entry] <= count1;
+      end else if (write[0][entry]) begin
+        page_q[entry]  <= compare_page_q[0];
+        count_q[entry] <= count0;
       end
-    end
-    if (use1) begin
-      page_q[entry1]  <= feed_page[1];
-      count_q[entry1] <= count1;
-      if (restart1) begin
-        first_q[entry1] <= now_q;
+      if (write[1][entry] && restart1) begin
+        first_q[entry] <= now_q;
+      end else if (write[0][entry] && restart0) begin
+        first_q[entry] <= now_q;
       end
     end
   end
