@@ -19,13 +19,20 @@ loaded in reset, so nothing searches the slots for a free one.
 .. csv-table::
    :header: "Module", "Contents"
 
-   "``ak_snoop_engine``", "acceptance, slot table, response stage, resolution, set invalidation, done, error log queue, events, writeback check of live slots"
+   "``ak_snoop_engine``", "acceptance, slot table, slot release, set invalidation, done, events, writeback check of live slots"
+   "``ak_snoop_resolve``", "response stage and its checks, dirty landing, arrivals, expiry read, timeout decision, resolution of one target a cycle, error log queue"
    "``ak_snoop_requests``", "request queues, one per set of target hosts, and the choice of the request that takes its slots"
    "``ak_snoop_host_tags``", "one per host: tag table, free tags, quarantine table and its writeback check, recycling of retired tags"
    "``ak_snoop_issue``", "one per host: reverse translation stage, issue queue into egress, queue of slots waiting for ``sent``"
-   "``ak_snoop_timer``", "send time per slot, one slot checked a cycle"
+   "``ak_snoop_timer``", "in ``ak_snoop_resolve``: send time per slot, one slot checked a cycle"
    "``ak_snoop_free_list``", "free list loaded in reset, one take and one return a cycle"
-   "``ak_snoop_engine_chk``", "bound checker"
+   "``ak_snoop_engine_chk``", "bound checker of the engine"
+   "``ak_snoop_resolve_chk``", "bound checker of the expiry registers"
+
+The slot table is held in ``ak_snoop_engine`` and read by ``ak_snoop_resolve``
+through flat ports. The resolve module returns the resolved slot and the
+outcome so far, and the engine applies them to the slot states, the free lists
+and the set invalidation.
 
 A slot records its host (implied by its number), kind, line (the set for
 ``INV_SET``), tag, tracker entry, whether its host may answer dirty, the
@@ -217,8 +224,8 @@ slot acceptances against 64 in all and the per-host cap, requires one done per
 accepted request and per set invalidation, allows a line write only after a
 grant for that entry and a dirty done only after a write, and checks that
 egress never reports a snoop it was not given and that no queue overflows.
-It also requires the registers read for the expired slot to agree with the
-slot table whenever a timeout is judged.
+``ak_snoop_resolve_chk``, bound in the same file, requires the registers read
+for the expired slot to agree with the slot table whenever a timeout is judged.
 ``ak_snoop_requests_chk``, bound in the same file, checks that at most one
 request takes its slots a cycle and only with room at every target, that no
 cycle passes without a take while a request fits, that a set with an empty

@@ -35,6 +35,14 @@ package ak_snoop_pkg;
     SlotDone   = 3'd4   // resolved, the request waits for its other target
   } slot_state_e;
 
+  localparam int unsigned SnoopHostWidth = 1;  // host of a slot
+
+  // Slots 0 to 31 belong to host 0 and 32 to 63 to host 1 in the 2H build.
+  function automatic logic [SnoopHostWidth-1:0] snoop_host(int unsigned hosts,
+                                                           logic [SnoopSlotWidth-1:0] slot);
+    return (hosts == 2) ? slot[SnoopSlotWidth-1] : 1'b0;
+  endfunction
+
   typedef enum logic [1:0] {
     RspMatch    = 2'd0,
     RspUnknown  = 2'd1,
