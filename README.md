@@ -5,11 +5,11 @@ expander. It takes host requests from transaction-level host ports, tracks up
 to 256 of them, keeps host caches coherent with an inclusive snoop filter and
 back-invalidate snoops, executes far atomics next to memory and drives two
 AXI4 memory channels. Two builds come from one source tree: `ak_dcoh_1h` (one
-host port, with an AXI5 accelerator port planned on lane 1) and `ak_dcoh_2h`
-(two host ports).
+host port and an AXI5 accelerator port on lane 1) and `ak_dcoh_2h` (two host
+ports).
 
 ```
-        host port 0                                 host port 1 (2H)
+        host port 0                  host port 1 (2H) or AXI5 accelerator (1H)
   Req RwD BIRsp   NDR DRS BISnp              Req RwD BIRsp   NDR DRS BISnp
     |              ^                           |              ^
  +--v-------+  +---+------+                 +--v-------+  +---+------+
@@ -29,6 +29,9 @@ host port, with an AXI5 accelerator port planned on lane 1) and `ak_dcoh_2h`
  | filter     | | operand  | | 4 stages    | | memory channel |==> AXI4 m1
  | 4096 x 16  | | buffers  | +-------------+ +----------------+
  +------------+ +----------+
+   bias unit beside the tracker: bias cache, fill buffers, page locks,
+   hot pages, flips and table clear, with table reads and writes through
+   the memory channels
                APB --> registers, error log, containment --> irq
 ```
 
@@ -44,8 +47,8 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
   writeback path of its own for `WR_EVICT` and `EVICT` that never waits behind
   requests, with snoop responses held behind earlier writebacks;
 - a 256-entry request tracker with a two-stage line CAM, same-line chains
-  that keep allocation order, and queues towards every resource, including a
-  filter pass queue per bank;
+  that keep allocation order, queues towards every resource, including a
+  filter pass queue per bank, and `QUOTA_MAX` and `QUOTA_MIN` per lane;
 - the snoop filter: 4,096 sets of 16 ways in 8 single-port banks of SRAM
   macros, SECDED per way, tree pseudo-LRU, partitions, a four-stage pass
   pipeline at two passes a cycle, victim recalls through entries that make
@@ -66,38 +69,41 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 - APB registers with windows, quotas, partitions, snoop timeout and
   quarantine, a 32-entry error log, containment, the interrupt and event
   counters, and a C register header in `include/ak_dcoh_regs.h`;
+- page bias: a bias table in device memory read and written through the
+  memory channels, a bias cache of 1,024 table lines with eight fill buffers,
+  waiter lists in allocation order, a four-entry page lock table, a 16-entry
+  hot-page detector, the flip sequencer in both directions and `BIAS_CLEAR`;
+- the accelerator AXI5 port of the 1H build: bursts split into line requests,
+  per-ID response order, `AWATOP` atomics, every refusal of the
+  specification, poison, and coherence with the host through lane 1;
 - both top levels with their final ports, the 2H build running host 1 on its
-  own lane.
-
-Built and tested as units with their own testbenches, not yet wired into
-either top: the page bias unit (bias cache, fill buffers, hot-page detector,
-flip sequencer, page lock table, table clear) in `rtl/bias`, and the
-accelerator AXI5 port in `rtl/accel`. Until they are wired in, every page is
-host-biased, `BIAS_CLEAR` does nothing, and the accelerator port keeps every
-ready low.
+  own lane, with per-host windows, quotas, partitions and snoop queues.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | 1H read/write mix, 120 ns memory, every request making its filter pass | 0.9 messages per cycle | 0.998 | `make test` (`test_throughput`) |
-| 2H read/write mix, both ports loaded | 0.9 per port | 0.981 and 0.982 | `make test` (`test_two_host`) |
-| Random-line atomics, 1H | 1 per cycle (test limit 0.98) | 0.997 accepted, 0.985 completed | `make test` (`test_throughput`) |
-| Same-line atomics, 1H | 1 per 2 cycles (test limit 0.49) | 0.500 | `make test` (`test_throughput`) |
+| 2H read/write mix, both ports loaded | 0.9 per port | 0.985 and 0.985 | `make test` (`test_two_host`) |
+| Read/write mix with the bias table over 64 MB | 0.9 per port | 0.9996 (1H), 0.9869 and 0.9833 (2H) | `make test` (`test_bias`) |
+| Random-line atomics, 1H | 1 per cycle (test limit 0.98) | 0.999 accepted, 0.988 completed; 0.9989 with the bias table | `make test` (`test_throughput`, `test_bias`) |
+| Same-line atomics, 1H | 1 per 2 cycles (test limit 0.49) | 0.500; 0.5000 with the bias table | `make test` (`test_throughput`, `test_bias`) |
 | Atomic on a held line, host answering after 200 cycles | 240 cycles | worst 234 (1H), 238 (2H) | `make test` (`test_snoop`) |
+| Accelerator reads and writes, 1H | one line a cycle | 1.000 line requests a cycle | `make test` (`test_accel_port`) |
+| Accelerator atomics, 1H | one line a cycle (test limit 0.98) | 1.000 line requests a cycle | `make test` (`test_accel_port`) |
+| 2H private window beside a host that ignores its snoops | 0.9 per port | 0.985 and 0.988 | `make test` (`test_isolation`) |
 | 20,000-atomic mix over 64 lines | matches the model | matches | `make test` (`test_atomics`) |
-| Filter capacity, 64 sets, footprint 4,096 lines | final memory matches the model | matches, 3,646 recalls (1H) | `make test` (`test_capacity`) |
+| Filter capacity, 64 sets, footprint 4,096 lines | final memory matches the model | matches | `make test` (`test_capacity`) |
 | Bad input, 1% mixed into coherent traffic, ten silent snoops, an uncorrectable filter error | no mismatch, every bad message logged, all entries drain | passes in both builds | `make test` (`test_acceptance`) |
 | Protocol model, message level | no violation | 2,079,000 states, no violation | `make model` |
 | Protocol model, pipeline level | no violation | 2,588,044 states, no violation | `make model` |
-| Tracker ordering and single response, 4 entries | proved | bounded to depth 11, no failure (tracker before its coherence logic) | `make formal` |
-| Worst slack at 400 MHz, full size, slow corner, before placement, with the filter and engine, without the bias unit and accelerator port | 0 ps or more | -357.8 ps (1H, 850,652 cells, 126,710 registers, 91 RAM macros), -448.5 ps (2H, 1,045,159 cells, 158,154 registers, 126 RAM macros) | `make synth` |
+| Tracker ordering, single response and drain, 4 entries | proved | bounded to depth 11 (drain 44), no failure | `make formal` |
+| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -276.1 ps (1H), -493.0 ps (2H), before the hot-page detector got its second stage | `make synth` |
 
-Rates are measured over 8,192 cycles with seed 1. `make synth` and
-`make model` run outside CI. The synthesis figures were taken on the whole
-design with the snoop filter and the engine, before the bias unit and the
-accelerator port were wired in (see Implementation, Results). The unit
-figures are in the unit notes.
+Rates are measured over 8,192 cycles with seed 1 (the accelerator's over
+2,048). `make synth`, `make model` and `make coverage` run outside CI. The
+unit figures are in the unit notes, and the synthesis notes in
+`doc/implementation.rst`.
 
 ## Build and test
 
@@ -107,8 +113,9 @@ make elab      # synthesis lint: no latch, loop, undriven or multiply driven net
 make test      # cocotb tests of the block and the unit benches
 make unit-sv   # self-checking SystemVerilog benches of the common library
 make mutants   # mutant rows of the units whose own tests pass
+make formal    # formal checks of the tracker at four entries
 make model     # protocol models (outside CI)
-make formal    # formal checks of the tracker (outside CI)
+make coverage  # the same tests under Verilator with line, branch and cover point figures (outside CI)
 make synth     # full-size synthesis and timing of both builds (outside CI)
 ```
 
@@ -119,23 +126,42 @@ versions, are listed in `tools/README.rst`. The test flow is described in
 
 ## Known issues
 
-- The bias unit and the accelerator port are built and tested as units but
-  not wired into either top, so use case 3 (bias flips), the accelerator
-  parts of use cases 1 and 4, and the bias and accelerator rows of the review
-  table are not covered at the top level.
-- `test_protocol_cases.test_lock_waiter_linked`: needs the bias unit in the
-  top, because the case starts with a host-to-device flip.
-- `test_protocol_cases.test_lock_waiter_overtaken`: needs the bias unit in the
-  top, because the case waits for a flip's table write.
-- `test_registers.test_bias_clear`: `BIAS_CLEAR` does nothing until the bias
-  unit is wired in.
-- `test_accel_port`: the accelerator port is not wired into the 1H top, so
-  its ready outputs stay low and every test but `test_port_rules` stops with
-  no progress. No accelerator rate has been measured.
+- Neither build meets 400 MHz at the slow corner before placement. The last
+  run of the whole design gave -276.1 ps (1H) and -493.0 ps (2H), both in
+  the bias unit's hot-page detector, which has since been split into two
+  stages (+275 ps in a run of the bias unit alone). The runs before the bias
+  unit was wired in also left the tracker's coherence flags, allocation
+  counts, pass registers and writeback route failing, by up to 358 ps, and
+  the slack of a path moves by up to 370 ps between runs whose changes do
+  not touch it. See `doc/implementation.rst`.
+- The coverage target (`make coverage`) runs the tests under Verilator,
+  merges line and branch coverage and the cover points, and checks them
+  against 90%. It is not in CI and has no figure yet. The one Verilator
+  build of the 1H top timed here took 28 minutes on a loaded machine, a
+  coverage run hit the runner's limit of 30 minutes a build, and the jobs
+  need 28 distinct builds.
+- The layout target (`make pnr`) and the equivalence check of a routed
+  netlist are not written.
+- The formal checks of the tracker are bounded (depth 11, and 44 for the
+  drain), at four entries, and the stand-ins for the filter, the engine and
+  the bias unit never start a snoop, a writeback or a bias wait, so those
+  paths are covered by simulation only.
+- A table read that returns poison leaves the pages of that table line
+  host-biased while the line stays in the bias cache, so hosts may take lines
+  of a page whose byte in memory says device. If the line is later evicted
+  and read again without poison, the page is treated as device-biased while
+  a host may still hold one of its lines. The specification does not yet
+  say how such a page returns to a safe state.
+- Every resolve of a bias waiter holds lane 1's allocation slot in the next
+  cycle, so while waiter lists are walked (parked reads retrying during a
+  flip, for example) lane 1 (host 1 or the accelerator) is held back. One
+  list releases at most one waiter every two cycles.
 - The tracker mirrors the engine's per-host snoop cap but leaves out the
   engine's `INV_SET` slots, so during a set invalidation one snoop per host
   can wait in the engine's request queue for that host. Snoops to the other
-  host are no longer held up by it.
+  host are not held up by it. More than four snoop requests waiting for one
+  set of targets can still hold up the engine's request port.
+- Victim recalls can take tracker entries that `QUOTA_MIN` keeps for a lane.
 - A host that breaks the protocol with a `WR_EVICT` of a line it does not own
   can take the one merge place of an entry that waits for its pass, so a
   legitimate writeback of the other host then chains instead of merging and
@@ -143,25 +169,19 @@ versions, are listed in `tools/README.rst`. The test flow is described in
 - An `EVICT` is answered at once when any entry is on its line, not only an
   active one. The host's presence bit then stays in the filter and costs one
   extra snoop later.
-- The tracker's own bench at 256 entries takes about 4 minutes on a loaded
-  machine, over the 3 minutes a job should take.
 - The engine's quarantine table holds 32 tags per host in the 2H build and 64
   in the 1H build. A `QUARANTINE` value above that depth releases the oldest
   quarantined tag early, and its late response is then logged as an unknown
   tag.
 - A snoop times out up to 128 cycles after `SNOOP_TIMEOUT`, because the engine
   checks one snoop a cycle (stated in the specification).
-- Neither build meets 400 MHz at the slow corner before placement. The last
-  run of the whole design with the snoop filter and the engine gave
-  -357.8 ps (1H), in the tracker's coherence flags, and -448.5 ps (2H), in
-  the APB read decode of the register block. Other failing paths are in the
-  tracker's allocation counts, pass registers and writeback route, and in the
-  engine's slot state after a timeout check. The slack of these paths moves
-  by up to 370 ps between runs whose changes do not touch them. The bias
-  unit and the accelerator port have not been synthesized yet, and
-  `rtl/tracker/ak_tracker.sv` is still over 600 lines with its wiring.
-- The formal checks of the tracker are bounded at depth 11, the unbounded
-  proof did not converge, and they were not rerun after the tracker gained its
-  coherence logic.
-- The targets `make pnr` and `make coverage`, and the equivalence check of a
-  routed netlist, are not written yet.
+- The top-level bias tests preload a zeroed table instead of running
+  `BIAS_CLEAR` first (except the clear test), to keep each job short. No test
+  puts a table read on the AXI ID of outstanding tracker reads on purpose,
+  and a table event counted in the same cycle as an `EVENT_CLEAR` is lost.
+- The engine bench never has a snoop response arrive in the cycle its slot's
+  timeout is checked. A trial fault in that forwarding path survived the
+  engine bench. The engine's checker has an assertion for it that no test
+  reaches.
+- The tracker's own bench at 256 entries takes about 4 minutes on a loaded
+  machine, over the 3 minutes a job should take.
