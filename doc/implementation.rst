@@ -61,22 +61,27 @@ buffers, the atomic unit, the register block and, in 1H, the accelerator port.
 =====================  ============  ============
 Figure                 ak_dcoh_1h    ak_dcoh_2h
 =====================  ============  ============
-Cells                  1,252,135     1,163,305
-Registers              203,416       174,444
-Area (um2)             303,871       290,267
+Cells                  1,255,384     1,162,910
+Registers              203,543       174,571
+Area (um2)             304,082       290,244
 Macro area (um2)       131,956       131,760
 RAM macros             139           158
-Worst slack (ps)       -276.1        -493.0
-Total negative (ps)    -362,318      -691,028
-Estimated slack (ps)   -7            -230
-Worst reset path (ps)  +22.2         -327.6
+Worst slack (ps)       -344.4        -364.4
+Total negative (ps)    -934,369      -404,060
+Estimated slack (ps)   -185          -154
+Worst reset path (ps)  +22.9         +375.4
 =====================  ============  ============
 
-The worst paths of both builds are now in the bias unit's hot-page detector, from the registered
-page of each lane's atomic through the compare against the 16 entries, the free entry pick and the
-count into the entries (34 logic levels in 1H, 39 in 2H). The summary lists only the worst 10
-endpoints, all of them there, so the table under Remaining paths comes from the runs before the
-bias unit and the accelerator port were wired in.
+The worst path of 1H runs from the bias cache's registered set through the cache answer, the
+tracker's link decision and its pass bypass into the tracker's pass registers (75 logic levels).
+In 2H the worst runs from the tracker's released entries into the allocation limit flags, which
+now also keep the entries of ``QUOTA_MIN`` (50 levels), and the bias cache path follows at
+-317.2 ps. The bias unit's notes give the cache answer in the link stage as a known limit of the
+design. The run before this one, with the hot-page detector still in one stage, gave -276.1 ps
+(1H) and -493.0 ps (2H), both in that detector. The later move of the engine's response and timeout logic into a module of its own (no change of
+logic) has not been synthesized. The summary lists only the worst 10 endpoints, so
+the table under Remaining paths comes from the runs before the bias unit and the accelerator port
+were wired in.
 
 Before the bias unit and the accelerator port, the RAM macros of the 1H build were 32
 ``fakeram7_256x256`` (snoop filter, 4 per bank), 16 ``fakeram7_64x256`` (line buffer), 8

@@ -98,7 +98,7 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | Protocol model, message level | no violation | 2,079,000 states, no violation | `make model` |
 | Protocol model, pipeline level | no violation | 2,588,044 states, no violation | `make model` |
 | Tracker ordering, single response and drain, 4 entries | proved | bounded to depth 11 (drain 44), no failure | `make formal` |
-| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -276.1 ps (1H), -493.0 ps (2H), before the hot-page detector got its second stage | `make synth` |
+| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -344.4 ps (1H, 1,255,384 cells, 203,543 registers, 139 RAM macros), -364.4 ps (2H, 1,162,910 cells, 174,571 registers, 158 RAM macros) | `make synth` |
 
 Rates are measured over 8,192 cycles with seed 1 (the accelerator's over
 2,048). `make synth`, `make model` and `make coverage` run outside CI. The
@@ -127,13 +127,16 @@ versions, are listed in `tools/README.rst`. The test flow is described in
 ## Known issues
 
 - Neither build meets 400 MHz at the slow corner before placement. The last
-  run of the whole design gave -276.1 ps (1H) and -493.0 ps (2H), both in
-  the bias unit's hot-page detector, which has since been split into two
-  stages (+275 ps in a run of the bias unit alone). The runs before the bias
-  unit was wired in also left the tracker's coherence flags, allocation
-  counts, pass registers and writeback route failing, by up to 358 ps, and
-  the slack of a path moves by up to 370 ps between runs whose changes do
-  not touch it. See `doc/implementation.rst`.
+  run of the whole design gave -344.4 ps (1H), from the bias cache's answer
+  through the tracker's link decision into its pass registers (75 logic
+  levels), and -364.4 ps (2H), from the tracker's released entries into its
+  allocation limit flags, with the bias cache path next at -317.2 ps. The
+  run before, with the hot-page detector still in one stage, gave -276.1 ps
+  and -493.0 ps, both in that detector, which now meets the clock. The runs
+  before the bias unit was wired in also left the tracker's coherence flags,
+  allocation counts, pass registers and writeback route failing, by up to
+  358 ps, and the slack of a path moves by up to 370 ps between runs whose
+  changes do not touch it. See `doc/implementation.rst`.
 - The coverage target (`make coverage`) runs the tests under Verilator,
   merges line and branch coverage and the cover points, and checks them
   against 90%. It is not in CI and has no figure yet. The one Verilator
