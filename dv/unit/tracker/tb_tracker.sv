@@ -158,6 +158,11 @@ module tb_tracker
   ak_snoop_if snoop ();
 
   // CONFIGURATION
+  // The table size alternates every 2,048 cycles to empty the bias cache
+  localparam int unsigned CacheEpochWidth = 11;
+
+  logic [CacheEpochWidth:0] epoch_q;
+
   always_comb begin
     cfg                  = '0;
     cfg.quota_max[0]     = quota_max0;
@@ -321,14 +326,12 @@ module tb_tracker
   // which empties the cache, so cacheable reads keep missing and their pages
   // keep queueing on fill lists.
   localparam int unsigned TableReadMin = 20;
-  localparam int unsigned CacheEpochWidth = 11;
 
   ak_bias_if bias ();
   ak_bias_flip_if bias_flip ();
   ak_bias_mem_if bias_mem ();
   ak_elog_if bias_elog ();
 
-  logic [CacheEpochWidth:0]                  epoch_q;
   logic [15:0]                               lfsr_q;
   logic [BiasFillBuffers-1:0]                table_busy_q;
   logic [BiasFillBuffers-1:0][5:0]           table_timer_q;
