@@ -99,7 +99,7 @@ Tests
    "", "``test_fault_after_reset``", "1H", "each host fault alone in the first cycle after reset"
    "``test_isolation``", "ping-pong, silent holder, snoop cap, quotas, partitions", "2H", "isolation and contention of the two hosts"
    "``test_registers``", "reset values, access kinds, errors, header", "1H, 2H", "the register map against the C header and the block"
-   "``test_bias``", "flips both ways, flip racing an eviction, threshold and window, detector full, fill buffers busy, poisoned table read, clear under traffic, R1, S3, S5, R11 and the atomic rates with the table over 64 MB", "1H, 2H", "page bias against the model's table, flips and the three invariants"
+   "``test_page_bias``", "flips both ways, flip racing an eviction, threshold and window, detector full, fill buffers busy, poisoned table read, clear under traffic, R1, S3, S5, R11 and the atomic rates with the table over 64 MB", "1H, 2H", "page bias against the model's table, flips and the three invariants"
    "``test_accel_port``", "reads, writes and every atomic, bursts and ID order, refusals, poison, containment, backpressure, host contention, reset, rates, flip back with atomics in the tracker", "1H", "the accelerator port against the model"
 
 The tests that need bigger runs than CI allows take their sizes from module
@@ -130,13 +130,13 @@ Requirements and review cases
    "R7, same-line request meets retirement", "``test_same_line_against_retirement``"
    "S1, read after a write whose B is outstanding", "``test_read_after_write_with_b_outstanding``"
    "S2, writeback merged into a head awaiting its pass", "``test_review.test_s2_writeback_merges_before_pass``"
-   "S3, cacheable read missing the bias cache", "``test_bias.test_s3_flip_while_read_waits_for_fill``"
+   "S3, cacheable read missing the bias cache", "``test_page_bias.test_s3_flip_while_read_waits_for_fill``"
    "S4, stale writeback after a timeout", "``test_review.test_s4_stale_writeback_discarded``"
-   "S5, page locked until its last waiter is linked", "``test_bias.test_s5_waiters_stay_ahead``"
+   "S5, page locked until its last waiter is linked", "``test_page_bias.test_s5_waiters_stay_ahead``"
    "S6, ``EVICT`` meeting a head without final data", "``test_review.test_s6_evict_meets_active_entry``"
    "R2 to R5", "``test_review`` (one test each)"
-   "R1, atomic on a held line of a flipping page", "``test_bias.test_r1_atomic_on_held_line_of_flipping_page``"
-   "R11, read and write mix with the bias cache in the path", "``test_bias.test_r11_read_write_mix_rate``"
+   "R1, atomic on a held line of a flipping page", "``test_page_bias.test_r1_atomic_on_held_line_of_flipping_page``"
+   "R11, read and write mix with the bias cache in the path", "``test_page_bias.test_r11_read_write_mix_rate``"
    "R10, filter passes at 0.9 per port in 2H", "``test_read_write_mix_rate_two_hosts``"
    "``protocol_lock_waiter_linked`` (R1)", "``test_protocol_cases.test_lock_waiter_linked``"
    "``protocol_writeback_reserve`` (R2)", "``test_protocol_cases.test_writeback_reserve``"

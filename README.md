@@ -85,9 +85,9 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 |---|---|---|---|
 | 1H read/write mix, 120 ns memory, every request making its filter pass | 0.9 messages per cycle | 0.998 | `make test` (`test_throughput`) |
 | 2H read/write mix, both ports loaded | 0.9 per port | 0.985 and 0.985 | `make test` (`test_two_host`) |
-| Read/write mix with the bias table over 64 MB | 0.9 per port | 0.9996 (1H), 0.9869 and 0.9833 (2H) | `make test` (`test_bias`) |
-| Random-line atomics, 1H | 1 per cycle (test limit 0.98) | 0.999 accepted, 0.988 completed; 0.9989 with the bias table | `make test` (`test_throughput`, `test_bias`) |
-| Same-line atomics, 1H | 1 per 2 cycles (test limit 0.49) | 0.500; 0.5000 with the bias table | `make test` (`test_throughput`, `test_bias`) |
+| Read/write mix with the bias table over 64 MB | 0.9 per port | 0.9996 (1H), 0.9869 and 0.9833 (2H) | `make test` (`test_page_bias`) |
+| Random-line atomics, 1H | 1 per cycle (test limit 0.98) | 0.999 accepted, 0.988 completed; 0.9989 with the bias table | `make test` (`test_throughput`, `test_page_bias`) |
+| Same-line atomics, 1H | 1 per 2 cycles (test limit 0.49) | 0.500; 0.5000 with the bias table | `make test` (`test_throughput`, `test_page_bias`) |
 | Atomic on a held line, host answering after 200 cycles | 240 cycles | worst 234 (1H), 238 (2H) | `make test` (`test_snoop`) |
 | Accelerator reads and writes, 1H | one line a cycle | 1.000 line requests a cycle | `make test` (`test_accel_port`) |
 | Accelerator atomics, 1H | one line a cycle (test limit 0.98) | 1.000 line requests a cycle | `make test` (`test_accel_port`) |
