@@ -1,6 +1,11 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
+# Poppy compiles and runs in one step, so there is nothing to build ahead.
+if [[ ${SIM_STEP:-run} == build ]]; then
+  exit 0
+fi
+
 for name in SIM_PYTHON SIM_FILELIST SIM_TOPLEVEL SIM_WORKDIR SIM_SEED; do
   if [[ -z "${!name:-}" ]]; then
     echo "cocotb_sim.sh: $name is not set" >&2
@@ -24,6 +29,10 @@ export GPI_USERS="${libpython};${entry_point}"
 # COMMAND LINE
 arguments=(sim -f "$SIM_FILELIST" --top "$SIM_TOPLEVEL" --seed "$SIM_SEED"
   --timescale 1ns/1ps -vpi "$vpi_library")
+if [[ -n "${SIM_COVERAGE:-}" ]]; then
+  echo "cocotb_sim.sh: poppy counts no line or branch coverage" >&2
+  exit 2
+fi
 # Registers of the design start from values drawn from the seed, not from X.
 if [[ -n "${SIM_RANDOM_START:-}" ]]; then
   arguments+=(--two-state="random:$SIM_SEED" --two-state-module "$SIM_RANDOM_START")

@@ -5,7 +5,7 @@ foreach word $argv {
   }
   set arg($name) $value
 }
-foreach name {top sdc out_dir cell_libs macro_libs dont_use files parameters threads effort paths} {
+foreach name {top sdc out_dir cell_libs macro_libs dont_use files parameters threads effort} {
   if {![info exists arg($name)]} {
     error "synth.tcl: argument $name is missing"
   }
@@ -50,7 +50,28 @@ report_results > $out/results.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_cell_usage -flat > $out/cells.txt
 report_memories > $out/memories.txt
-report_checks -path_count $arg(paths) -format full -digits 1 > $out/paths.txt
+# Every failing endpoint, then in one report the worst path of each group of
+# endpoints whose names differ only in their indices
+report_checks -path_count 1000000 -slack_max 0 -format end -digits 1 > $out/failing.txt
+set worst [dict create]
+set failing [open $out/failing.txt]
+while {[gets $failing line] >= 0} {
+  if {[regexp {^Endpoint (\S+), slack } $line -> pin]} {
+    regsub -all {\[\d+\]} $pin {} group
+    if {![dict exists $worst $group]} {
+      dict set worst $group $pin
+    }
+  }
+}
+close $failing
+set pins [get_pins [dict values $worst]]
+if {[llength $pins] > 0} {
+  report_checks -to $pins -path_count [llength $pins] -format full -digits 1 > $out/groups.txt
+} else {
+  set group_file [open $out/groups.txt w]
+  puts $group_file "no failing endpoint"
+  close $group_file
+}
 
 # Macro instances with their library cell, one per line
 set macro_file [open $out/macros.txt w]
