@@ -1,4 +1,4 @@
-// Link-stage decisions of both lanes and of the waiter resolver.
+// Answer-stage decisions of both lanes and of the waiter resolver.
 module ak_bias_decide
   import ak_pkg::*, ak_bias_pkg::*;
 (
@@ -6,7 +6,7 @@ module ak_bias_decide
     input logic                       rst_n,
     input logic [DpaGranuleWidth-1:0] table_size,
 
-    // LOOKUPS IN THE LINK STAGE
+    // LOOKUPS IN THE ANSWER STAGE
     input  logic         [NumLanes-1:0]                    stage_valid,
     input  logic         [NumLanes-1:0][PageAddrWidth-1:0] stage_page,
     input  logic         [NumLanes-1:0]                    stage_cacheable,

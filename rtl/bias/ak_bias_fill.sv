@@ -52,10 +52,23 @@ module ak_bias_fill
 
     // ERROR REPORT
     output logic                     report_valid,
-    output logic [LineAddrWidth-1:0] report_line
+    output logic [LineAddrWidth-1:0] report_line,
+
+    // TABLE REWRITE OF BAD READS
+    input  logic                     rewrite_allowed,  // no flip or clear owns the write port
+    output logic                     rewrite_busy,     // write offered or outstanding
+    output logic                     wr_valid,
+    input  logic                     wr_ready,
+    output logic [LineAddrWidth-1:0] wr_line,
+    output logic [    LineBytes-1:0] wr_strobe,        // every byte, 0 for host bias
+    input  logic                     wr_done_valid,
+    input  logic                     wr_done_error,
+    output logic                     write_error,
+    output logic [LineAddrWidth-1:0] write_error_line
 );
 
   fill_state_e [BiasFillBuffers-1:0]                       state_q;
+  logic        [BiasFillBuffers-1:0]                       rewrite_q;  // bad read, table line not yet rewritten
   logic        [BiasFillBuffers-1:0][  TableLineWidth-1:0] line_q;
   logic        [BiasFillBuffers-1:0][    PagesPerLine-1:0] mask_q;
   logic        [BiasFillBuffers-1:0][    PagesPerLine-1:0] bits_q;
@@ -195,6 +208,12 @@ module ak_bias_fill
   logic [BiasFillBuffers-1:0][    PagesPerLine-1:0] mask_add;
   logic [BiasFillBuffers-1:0][WaiterCountWidth-1:0] count_next;
 
+  // Joins are counted one cycle late, which keeps the count's adder off the
+  // decisions. A buffer with a join still to count is not freed, and no
+  // waiter can be released before the cycle after its join.
+  logic [BiasFillBuffers-1:0][1:0] joins;
+  logic [BiasFillBuffers-1:0][1:0] joins_q;
+
   always_comb begin
     for (int slot = 0; slot < BiasFillBuffers; slot++) begin
       alloc_here[slot] = 1'b0;
@@ -202,8 +221,9 @@ module ak_bias_fill
       flip_here[slot] = flip_valid && (state_q[slot] != FillFree) && (line_q[slot] == flip_line);
       response_here[slot] = rsp_valid && (rsp_id == BiasFillWidth'(slot));
       joined[slot] = 1'b0;
+      joins[slot] = '0;
       mask_add[slot] = '0;
-      count_next[slot] = count_q[slot];
+      count_next[slot] = count_q[slot] + WaiterCountWidth'(joins_q[slot]);
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (alloc_valid[lane] && (alloc_slot[lane] == BiasFillWidth'(slot))) begin
           alloc_here[slot] = 1'b1;
@@ -211,13 +231,21 @@ module ak_bias_fill
         end
         if (wait_valid[lane] && (wait_slot[lane] == BiasFillWidth'(slot))) begin
           mask_add[slot][wait_page[lane]] = 1'b1;
-          count_next[slot] = count_next[slot] + 1'b1;
+          joins[slot] = joins[slot] + 1'b1;
           joined[slot] = 1'b1;
         end
       end
       if (release_valid && (release_slot == BiasFillWidth'(slot))) begin
         count_next[slot] = count_next[slot] - 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      joins_q <= '0;
+    end else begin
+      joins_q <= joins;
     end
   end
 
@@ -267,7 +295,8 @@ module ak_bias_fill
             end
             // The buffer outlives its cache write by one cycle, so that a
             // lookup that read the old set still finds it.
-            if (written_q[slot] && (count_q[slot] == '0) && !joined[slot]) begin
+            if (written_q[slot] && (count_q[slot] == '0) && !joined[slot] &&
+                (joins_q[slot] == '0) && !rewrite_q[slot]) begin
               state_q[slot] <= FillFree;
               mask_q[slot]  <= '0;
             end else begin
@@ -310,6 +339,96 @@ module ak_bias_fill
 
   assign report_valid = report_slot != '0;
   assign report_line  = table_address(table_base, line_q[rsp_id]);
+
+  // TABLE REWRITE
+  // A bad read leaves its pages host-biased in the cache, so the table line
+  // is written back as host bias. The buffer keeps the line until the write
+  // response returns, which holds off any later read of that line. Flips
+  // take the write port only while no rewrite is outstanding, and a byte
+  // that a flip wrote in the meantime is left out of the strobe. One rewrite
+  // is outstanding at a time, because write responses carry no id.
+  typedef enum logic [1:0] {
+    RewriteIdle,
+    RewriteOffer,
+    RewriteWait
+  } rewrite_state_e;
+
+  rewrite_state_e                                        rewrite_state_q;
+  logic           [  BiasFillWidth-1:0]                  rewrite_slot_q;
+  logic           [BiasFillBuffers-1:0][PagesPerLine-1:0] rewrite_strobe_q;
+  logic           [  BiasFillWidth-1:0]                  rewrite_pick;
+  logic                                                  rewrite_start;
+  logic                                                  rewrite_done;
+
+  always_comb begin
+    rewrite_pick = '0;
+    for (int slot = BiasFillBuffers - 1; slot >= 0; slot--) begin
+      if (rewrite_q[slot]) begin
+        rewrite_pick = BiasFillWidth'(slot);
+      end
+    end
+  end
+
+  assign rewrite_start = (rewrite_state_q == RewriteIdle) && (rewrite_q != '0) && rewrite_allowed;
+  assign rewrite_done  = (rewrite_state_q == RewriteWait) && wr_done_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rewrite_state_q <= RewriteIdle;
+      rewrite_slot_q  <= '0;
+    end else begin
+      case (rewrite_state_q)
+        RewriteIdle: begin
+          if (rewrite_start) begin
+            rewrite_state_q <= RewriteOffer;
+            rewrite_slot_q  <= rewrite_pick;
+          end
+        end
+        RewriteOffer: begin
+          if (wr_ready) begin
+            rewrite_state_q <= RewriteWait;
+          end
+        end
+        default: begin
+          if (wr_done_valid) begin
+            rewrite_state_q <= RewriteIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rewrite_q <= '0;
+    end else begin
+      for (int slot = 0; slot < BiasFillBuffers; slot++) begin
+        if (report_slot[slot]) begin
+          rewrite_q[slot] <= 1'b1;
+        end else if (rewrite_done && (rewrite_slot_q == BiasFillWidth'(slot))) begin
+          rewrite_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Strobes need no reset, they are read only while their rewrite is pending
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < BiasFillBuffers; slot++) begin
+      if (report_slot[slot]) begin
+        rewrite_strobe_q[slot] <= '1;
+      end else if (flip_here[slot]) begin
+        rewrite_strobe_q[slot][flip_page] <= 1'b0;
+      end
+    end
+  end
+
+  assign rewrite_busy     = rewrite_state_q != RewriteIdle;
+  assign wr_valid         = rewrite_state_q == RewriteOffer;
+  assign wr_line          = table_address(table_base, line_q[rewrite_slot_q]);
+  assign wr_strobe        = LineBytes'(rewrite_strobe_q[rewrite_slot_q]);
+  assign write_error      = rewrite_done && wr_done_error;
+  assign write_error_line = wr_line;
 
   // FREE SLOTS
   always_comb begin

@@ -49,15 +49,21 @@ module ak_bias_lock
   logic        [LockCountWidth-1:0]                       order_count_q;
 
   // WAITER COUNTS
+  // Joins are counted one cycle late, which keeps the count's adder off the
+  // decisions. A lock with a join still to count is not freed, and no waiter
+  // can be released before the cycle after its join.
+  localparam int unsigned JoinWidth = 2;
+
   logic        [     BiasLocks-1:0]                       taken;
   logic        [     BiasLocks-1:0]                       joined;
+  logic        [     BiasLocks-1:0][       JoinWidth-1:0] joins;
+  logic        [     BiasLocks-1:0][       JoinWidth-1:0] joins_q;
   logic        [     BiasLocks-1:0][WaiterCountWidth-1:0] count_next;
 
   always_comb begin
     for (int slot = 0; slot < BiasLocks; slot++) begin
       taken[slot] = 1'b0;
-      joined[slot] = 1'b0;
-      count_next[slot] = count_q[slot];
+      joins[slot] = '0;
       for (int port = 0; port < LockTakePorts; port++) begin
         if (take_valid[port] && (take_slot[port] == BiasLockWidth'(slot))) begin
           taken[slot] = 1'b1;
@@ -65,17 +71,25 @@ module ak_bias_lock
       end
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (wait_valid[lane] && (wait_slot[lane] == BiasLockWidth'(slot))) begin
-          count_next[slot] = count_next[slot] + 1'b1;
-          joined[slot] = 1'b1;
+          joins[slot] = joins[slot] + 1'b1;
         end
       end
       if (move_valid && (move_slot == BiasLockWidth'(slot))) begin
-        count_next[slot] = count_next[slot] + 1'b1;
-        joined[slot] = 1'b1;
+        joins[slot] = joins[slot] + 1'b1;
       end
+      joined[slot] = joins[slot] != '0;
+      count_next[slot] = count_q[slot] + WaiterCountWidth'(joins_q[slot]);
       if (release_valid && (release_slot == BiasLockWidth'(slot))) begin
         count_next[slot] = count_next[slot] - 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      joins_q <= '0;
+    end else begin
+      joins_q <= joins;
     end
   end
 
@@ -105,7 +119,7 @@ module ak_bias_lock
           default: begin
             if (relock_valid && (relock_slot == BiasLockWidth'(slot))) begin
               state_q[slot] <= LockHeld;
-            end else if ((count_q[slot] == '0) && !joined[slot]) begin
+            end else if ((count_q[slot] == '0) && !joined[slot] && (joins_q[slot] == '0)) begin
               state_q[slot] <= LockFree;
             end
           end

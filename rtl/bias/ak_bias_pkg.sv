@@ -103,7 +103,7 @@ package ak_bias_pkg;
   endfunction
 
   // Number of free fill buffers that stay untouched by the takes of one
-  // cycle: the promised takes of lookups in the link stage, and one prefetch
+  // cycle: the promised takes of lookups in the answer stage, and one prefetch
   // that only goes with three to spare.
   function automatic logic [3:0] spare_after(input logic [3:0] free, input logic [1:0] promised);
     logic [3:0] left;

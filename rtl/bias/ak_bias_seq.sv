@@ -298,7 +298,7 @@ module ak_bias_seq
   // The line is read again just before it is written, with fills held off
   // the write port from the cycle before the read, so the other 63 pages
   // keep their bits. The write lands in the unlock cycle, and a lookup that
-  // reads the old word then still meets the lock in its link stage.
+  // reads the old word then still meets the lock in its answer stage.
   assign steal_next = (state_q == SeqCheck) || (state_q == SeqUpdate);
   assign steal_line = table_line_of(page_q);
   assign cache_port_held = (state_q == SeqUpdate) || (state_q == SeqUpdateRead) ||

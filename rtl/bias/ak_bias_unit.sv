@@ -59,7 +59,7 @@ module ak_bias_unit
       (table_size_q != cfg.bias_table_size);
   assign init_done = init_done_q;
 
-  // LINK STAGE REGISTERS
+  // ANSWER STAGE REGISTERS
   logic [NumLanes-1:0]                    stage_valid_q;
   logic [NumLanes-1:0][PageAddrWidth-1:0] stage_page_q;
   logic [NumLanes-1:0]                    stage_cacheable_q;
@@ -147,6 +147,12 @@ module ak_bias_unit
   logic        [   PagesPerLine-1:0]                       fill_write_bits;
   logic                                                    read_report_valid;
   logic        [  LineAddrWidth-1:0]                       read_report_line;
+  logic                                                    rewrite_busy;
+  logic                                                    rewrite_wr_valid;
+  logic        [  LineAddrWidth-1:0]                       rewrite_wr_line;
+  logic        [      LineBytes-1:0]                       rewrite_wr_strobe;
+  logic                                                    rewrite_write_error;
+  logic        [  LineAddrWidth-1:0]                       rewrite_write_error_line;
 
   lock_state_e [      BiasLocks-1:0]                       lock_state;
   logic        [      BiasLocks-1:0][   PageAddrWidth-1:0] lock_page;
@@ -255,7 +261,11 @@ module ak_bias_unit
       .invalidate (cache_invalidate)
   );
 
-  // LINK STAGE DECISIONS
+  // ANSWER STAGE DECISIONS
+  bias_lookup_e [NumLanes-1:0]                    answer;
+  logic         [NumLanes-1:0][BiasFillWidth-1:0] answer_fill;
+  logic         [NumLanes-1:0][BiasLockWidth-1:0] answer_lock;
+
   ak_bias_decide u_decide (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -266,9 +276,9 @@ module ak_bias_unit
       .stage_atomic      (stage_atomic_q),
       .cache_hit         (cache_hit),
       .cache_bits        (cache_hit_bits),
-      .result            (bias.result),
-      .result_fill       (bias.result_fill),
-      .result_lock       (bias.result_lock),
+      .result            (answer),
+      .result_fill       (answer_fill),
+      .result_lock       (answer_lock),
       .feed_valid        (feed_valid),
       .resolve_valid     (resolve_valid_q),
       .resolve_on_lock   (resolve_on_lock_q),
@@ -316,6 +326,25 @@ module ak_bias_unit
       .lock_relock_slot  (lock_relock_slot)
   );
 
+  // ANSWER REGISTER
+  // The tracker links from the registered answer, one cycle after the
+  // decision. Every take, join and count of the decision is already in the
+  // fill buffers and locks by then, so nothing that happens in that cycle can
+  // make the answer wrong.
+  bias_lookup_e [NumLanes-1:0]                    answer_q;
+  logic         [NumLanes-1:0][BiasFillWidth-1:0] answer_fill_q;
+  logic         [NumLanes-1:0][BiasLockWidth-1:0] answer_lock_q;
+
+  always_ff @(posedge clk) begin
+    answer_q      <= answer;
+    answer_fill_q <= answer_fill;
+    answer_lock_q <= answer_lock;
+  end
+
+  assign bias.result      = answer_q;
+  assign bias.result_fill = answer_fill_q;
+  assign bias.result_lock = answer_lock_q;
+
   // FILL BUFFERS
   ak_bias_fill u_fill (
       .clk              (clk),
@@ -356,7 +385,17 @@ module ak_bias_unit
       .cache_write_line (fill_write_line),
       .cache_write_bits (fill_write_bits),
       .report_valid     (read_report_valid),
-      .report_line      (read_report_line)
+      .report_line      (read_report_line),
+      .rewrite_allowed  (seq_idle && !clear_busy),
+      .rewrite_busy     (rewrite_busy),
+      .wr_valid         (rewrite_wr_valid),
+      .wr_ready         (mem.wr_ready && !clear_active),
+      .wr_line          (rewrite_wr_line),
+      .wr_strobe        (rewrite_wr_strobe),
+      .wr_done_valid    (mem.wr_done_valid && !clear_active),
+      .wr_done_error    (mem.wr_done_error),
+      .write_error      (rewrite_write_error),
+      .write_error_line (rewrite_write_error_line)
   );
 
   // Only bit 0 of each table byte is read
@@ -395,7 +434,7 @@ module ak_bias_unit
   );
 
   // HOT-PAGE DETECTOR
-  // Atomics reach it one cycle after the link stage.
+  // Atomics reach it one cycle after the answer stage.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       feed_valid_q <= '0;
@@ -457,11 +496,11 @@ module ak_bias_unit
       .inv_done_valid   (flip.inv_done_valid),
       .inv_done_line    (flip.inv_done_line),
       .wr_valid         (seq_wr_valid),
-      .wr_ready         (mem.wr_ready && !clear_active),
+      .wr_ready         (mem.wr_ready && !clear_active && !rewrite_busy),
       .wr_line          (seq_wr_line),
       .wr_strobe        (seq_wr_strobe),
       .wr_bias          (seq_wr_bias),
-      .wr_done_valid    (mem.wr_done_valid && !clear_active),
+      .wr_done_valid    (mem.wr_done_valid && !clear_active && !rewrite_busy),
       .wr_done_error    (mem.wr_done_error),
       .write_error      (seq_write_error),
       .steal_next       (steal_next),
@@ -488,7 +527,7 @@ module ak_bias_unit
       .table_base      (table_base),
       .table_size      (table_size),
       .start           (clear_start),
-      .flip_idle       (seq_idle),
+      .flip_idle       (seq_idle && !rewrite_busy),
       .busy            (clear_busy),
       .active          (clear_active),
       .done            (clear_done),
@@ -502,17 +541,33 @@ module ak_bias_unit
   );
 
   // TABLE WRITE PORT
-  assign mem.wr_valid = clear_active ? clear_wr_valid : seq_wr_valid;
-  assign mem.wr_line = clear_active ? clear_wr_line : seq_wr_line;
-  assign mem.wr_strobe = clear_active ? '1 : seq_wr_strobe;
-  assign mem.wr_byte = clear_active ? '0 : TableByteWidth'(seq_wr_bias);
+  // A rewrite starts only while the sequencer is idle, and a flip's write
+  // waits behind it, so at most one of them has a write outstanding.
+  always_comb begin
+    if (clear_active) begin
+      mem.wr_valid  = clear_wr_valid;
+      mem.wr_line   = clear_wr_line;
+      mem.wr_strobe = '1;
+      mem.wr_byte   = '0;
+    end else if (rewrite_busy) begin
+      mem.wr_valid  = rewrite_wr_valid;
+      mem.wr_line   = rewrite_wr_line;
+      mem.wr_strobe = rewrite_wr_strobe;
+      mem.wr_byte   = '0;
+    end else begin
+      mem.wr_valid  = seq_wr_valid;
+      mem.wr_line   = seq_wr_line;
+      mem.wr_strobe = seq_wr_strobe;
+      mem.wr_byte   = TableByteWidth'(seq_wr_bias);
+    end
+  end
 
   assign evt_table_read = mem.rd_valid && mem.rd_ready;
   assign evt_table_write = mem.wr_valid && mem.wr_ready;
 
   // LANE READY
   // A lane may present an RD_S or RD_E only while a fill buffer is sure to be
-  // free for it in its link stage, counting what the lookups and the prefetch
+  // free for it in its answer stage, counting what the lookups and the prefetch
   // of this cycle and the next may take. Locks need no such reserve, because
   // a read that finds every lock taken parks on a fill buffer.
   logic [         1:0] promised_now;
@@ -571,8 +626,9 @@ module ak_bias_unit
 
   assign report_push[0]      = read_report_valid;
   assign report_push_line[0] = read_report_line;
-  assign report_push[1]      = seq_write_error || clear_write_error;
-  assign report_push_line[1] = clear_write_error ? clear_write_error_line : seq_wr_line;
+  assign report_push[1] = seq_write_error || clear_write_error || rewrite_write_error;
+  assign report_push_line[1] = clear_write_error ? clear_write_error_line :
+      rewrite_write_error ? rewrite_write_error_line : seq_wr_line;
 
   for (genvar source = 0; source < NumReportSources; source++) begin : g_report
     ak_fifo #(

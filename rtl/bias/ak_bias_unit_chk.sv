@@ -270,4 +270,54 @@ module ak_bias_unit_chk
   ))
   else $error("error report changed while refused");
 
+  // ANSWER REGISTER
+  // The tracker links a request one cycle after its answer is decided. A
+  // request decided in the cycle a lock is taken, without seeing it, has
+  // therefore linked before the drain of the page, and a list still catches
+  // arrivals in the cycle after its last waiter left.
+  logic [BiasLocks-1:0][1:0] lock_age_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_age_q <= '0;
+    end else begin
+      for (int slot = 0; slot < BiasLocks; slot++) begin
+        logic taken;
+        taken = 1'b0;
+        for (int port = 0; port < LockTakePorts; port++) begin
+          if (lock_take_valid[port] && (lock_take_slot[port] == BiasLockWidth'(slot))) begin
+            taken = 1'b1;
+          end
+        end
+        if (taken) begin
+          lock_age_q[slot] <= '0;
+        end else if (lock_age_q[slot] != 2'd3) begin
+          lock_age_q[slot] <= lock_age_q[slot] + 2'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < BiasLocks; slot++) begin : g_answer_lock
+    drain_after_answered_links :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain_valid && (lock_state[slot] != LockFree) && (lock_page[slot] == drain_page) |->
+        lock_age_q[slot] != 2'd0)
+    else $error("drain of page %h in the cycle after its lock %0d was taken", drain_page, slot);
+
+    lock_catches_after_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lock_release_valid && (lock_release_slot == BiasLockWidth'(slot)) |=>
+        lock_state[slot] != LockFree)
+    else $error("lock %0d freed in the cycle after a waiter left it", slot);
+  end
+
+  for (genvar slot = 0; slot < BiasFillBuffers; slot++) begin : g_answer_fill
+    fill_catches_after_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fill_release_valid && (fill_release_slot == BiasFillWidth'(slot)) |=>
+        fill_state[slot] != FillFree)
+    else $error("fill buffer %0d freed in the cycle after a waiter left it", slot);
+  end
+
 endmodule

@@ -238,4 +238,42 @@ module ak_host_egress_chk
       (ndr_sent_q >= ndr_mark_q[mark_read_q]) && (drs_sent_q >= drs_mark_q[mark_read_q]))
   else $error("ak_host_egress: BISnp overtook a response accepted before it");
 
+  // NOTHING LOST OR DUPLICATED
+  // A message leaves only for one taken in an earlier cycle, and a held
+  // message leaves within ProgressBound cycles while its link is ready and
+  // has a credit.
+  localparam int unsigned ProgressBound = 4;
+  localparam int unsigned StallWidth = 4;
+
+  logic [StallWidth-1:0] ndr_stall_q;
+  logic [StallWidth-1:0] drs_stall_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ndr_stall_q <= '0;
+      drs_stall_q <= '0;
+    end else begin
+      ndr_stall_q <= (ndr_sent_q != ndr_accepted_q && ndr_ready && ndr_credits_q != '0 &&
+                      !(ndr_valid && ndr_ready)) ? ndr_stall_q + 1'b1 : '0;
+      drs_stall_q <= (drs_sent_q != drs_accepted_q && drs_ready && drs_credits_q != '0 &&
+                      !(drs_valid && drs_ready)) ? drs_stall_q + 1'b1 : '0;
+    end
+  end
+
+  a_ndr_sent_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ndr_valid && ndr_ready |-> ndr_sent_q != ndr_accepted_q)
+  else $error("ak_host_egress: NDR sent with no message taken");
+
+  a_drs_sent_once :
+  assert property (@(posedge clk) disable iff (!rst_n) drs_valid && drs_ready |-> drs_sent_q != drs_accepted_q)
+  else $error("ak_host_egress: DRS sent with no message taken");
+
+  a_ndr_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) ndr_stall_q <= StallWidth'(ProgressBound))
+  else $error("ak_host_egress: NDR held with a ready, credited link");
+
+  a_drs_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) drs_stall_q <= StallWidth'(ProgressBound))
+  else $error("ak_host_egress: DRS held with a ready, credited link");
+
 endmodule

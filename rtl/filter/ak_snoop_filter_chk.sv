@@ -193,4 +193,16 @@ module ak_snoop_filter_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       elog_valid |-> (elog_entry.class_id == ElogFilterEcc) && (elog_entry.source == SrcInternal));
 
+  // EXCLUSIVE HOLDER
+  // At most one host holds a line exclusive, so a pass names at most one
+  // exclusive target, and only among the hosts it snoops.
+  for (genvar port = 0; port < FilterResultPorts; port++) begin : g_exclusive
+    a_one_exclusive_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        result_valid[port] |-> (result[port].snoop_excl & (result[port].snoop_excl - 1'b1)) == '0);
+    a_exclusive_snooped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        result_valid[port] |-> (result[port].snoop_excl & ~result[port].snoop_hosts) == '0);
+  end
+
 endmodule

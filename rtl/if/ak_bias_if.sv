@@ -3,7 +3,8 @@ interface ak_bias_if;
   import ak_pkg::*;
 
   // Lookup of every allocated request other than WR_EVICT and EVICT, in the
-  // allocation cycle. The result comes in the next cycle, the link stage.
+  // allocation cycle. The result is decided in the next cycle and comes from a
+  // register one cycle later, in the tracker's link stage.
   logic [NumLanes-1:0] lookup_valid;
   logic [NumLanes-1:0][PageAddrWidth-1:0] lookup_page;
   logic [NumLanes-1:0] lookup_cacheable;  // RD_S or RD_E

@@ -92,6 +92,7 @@ module ak_regs
   localparam int unsigned NumSources = 3;
 
   localparam logic [EntryWidth:0] QuotaReset = (EntryWidth + 1)'(TRACKERS);
+  localparam logic [7:0] QuarantineMax = 8'(MaxSnoops / HOSTS);  // quarantine entries per host
   localparam logic [EntryWidth:0] ReserveReset = (EntryWidth + 1)'(8);
 
   // IRQ STATUS BITS
@@ -234,13 +235,26 @@ module ak_regs
           addr: taken_entry.addr,
           cycle: cycle_q
       };
-  assign log_pop = write_access && (word_addr == AddrElogPop) && log_pop_valid;
+  // The pop is taken a cycle after the write, which keeps the port off the
+  // ring pointers. The next read's wait state comes a cycle later still.
+  logic log_pop_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_pop_q <= 1'b0;
+    end else begin
+      log_pop_q <= write_access && (word_addr == AddrElogPop);
+    end
+  end
+
+  assign log_pop = log_pop_q && log_pop_valid;
   assign log_dropped = report_take && !log_push_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   ak_fifo #(
-      .WIDTH($bits(elog_record_t)),
-      .DEPTH(ElogDepth)
+      .WIDTH     ($bits(elog_record_t)),
+      .DEPTH     (ElogDepth),
+      .OUTPUT_REG(1'b1)
   ) u_log (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -300,7 +314,7 @@ module ak_regs
           AddrQuotaMin1: quota_min_q[1] <= pwdata[EntryWidth:0];
           AddrIntReserve: reserve_q <= pwdata[EntryWidth:0];
           AddrSnoopTimeout: snoop_timeout_q <= pwdata[23:0];
-          AddrQuarantine: quarantine_q <= pwdata[7:0];
+          AddrQuarantine: quarantine_q <= (pwdata[7:0] > QuarantineMax) ? QuarantineMax : pwdata[7:0];
           AddrFlipThreshold: flip_threshold_q <= pwdata[7:0];
           AddrFlipWindow: flip_window_q <= pwdata[15:0];
           AddrBiasBase: bias_base_q <= pwdata[DpaGranuleWidth-1:0];
@@ -376,7 +390,8 @@ module ak_regs
 
   // CYCLE AND EVENT COUNTERS
   // The clear takes effect a cycle after the write, which keeps the address
-  // decode off the counter carry chains. A read set up in that cycle sees 0.
+  // decode off the counter carry chains. The events counted in that cycle
+  // are loaded after the clear, so none is lost.
   logic                 event_clear_q;
   logic [NumEvents-1:0] extra_events_q;
 
@@ -392,7 +407,7 @@ module ak_regs
       extra_events_q <= extra_events;
       for (int counter = 0; counter < NumEvents; counter++) begin
         if (event_clear_q) begin
-          event_count_q[counter] <= '0;
+          event_count_q[counter] <= 32'(events[counter]) + 32'(extra_events_q[counter]);
         end else if (events[counter] || extra_events_q[counter]) begin
           event_count_q[counter] <= event_count_q[counter] +
               32'(events[counter]) + 32'(extra_events_q[counter]);
@@ -505,8 +520,7 @@ module ak_regs
   window_t        window_read;
 
   assign event_index = word_addr[6:2];
-  assign event_read   = (32'(event_index) < NumEvents && !event_clear_q) ?
-      event_count_q[event_index] : '0;
+  assign event_read   = (32'(event_index) < NumEvents) ? event_count_q[event_index] : '0;
   assign window_index = word_addr[5:4] - 2'd2;
   assign window_read = (32'(window_index) < NumWindows) ? window_q[window_index] : '0;
 

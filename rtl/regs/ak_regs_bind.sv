@@ -1,5 +1,7 @@
 // Binds the register checker.
-bind ak_regs ak_regs_chk u_regs_chk (
+bind ak_regs ak_regs_chk #(
+    .QUARANTINE_MAX(QuarantineMax)
+) u_regs_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .psel        (psel),
@@ -18,5 +20,6 @@ bind ak_regs ak_regs_chk u_regs_chk (
     .events      (events),
     .extra_events(extra_events_q),
     .event_clear (event_clear_q),
-    .event_count (event_count_q)
+    .event_count (event_count_q),
+    .quarantine  (quarantine_q)
 );

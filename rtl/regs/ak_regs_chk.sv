@@ -1,7 +1,9 @@
 // Assertions on the APB slave and the error log.
 module ak_regs_chk
   import ak_pkg::*;
-(
+#(
+    parameter logic [7:0] QUARANTINE_MAX = 8'd32
+) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    psel,
@@ -22,7 +24,9 @@ module ak_regs_chk
     input logic        [NumEvents-1:0]       events,
     input logic        [NumEvents-1:0]       extra_events,
     input logic                              event_clear,
-    input logic        [NumEvents-1:0][31:0] event_count
+    input logic        [NumEvents-1:0][31:0] event_count,
+
+    input logic [7:0] quarantine
 );
 
   localparam int unsigned IrqSnoopTimeout = 2;
@@ -102,7 +106,25 @@ module ak_regs_chk
     endproperty
     assert_event_counts :
     assert property (p_event_counts);
+
+    // The clear comes first, then the events counted in its cycle
+    property p_clear_keeps_events;
+      @(posedge clk) disable iff (!rst_n) event_clear |=> event_count[event_index] == $past(
+          32'(events[event_index]) + 32'(extra_events[event_index])
+      );
+    endproperty
+
+    assert_clear_keeps_events :
+    assert property (p_clear_keeps_events);
   end
+
+  // CONFIGURATION
+  property p_quarantine_in_range;
+    @(posedge clk) disable iff (!rst_n) quarantine <= QUARANTINE_MAX;
+  endproperty
+
+  assert_quarantine_in_range :
+  assert property (p_quarantine_in_range);
 
   property p_irq_matches;
     @(posedge clk) disable iff (!rst_n) irq == (|(irq_status_q & irq_enable_q));

@@ -35,7 +35,15 @@ bind ak_snoop_engine ak_snoop_engine_chk #(
     .tag_offer_valid  (tag_offer_valid),
     .issue_overflow   (issue_overflow),
     .sent_unknown     (sent_unknown),
-    .sent_backlog     (sent_backlog_q)
+    .sent_backlog     (sent_backlog_q),
+    .arrival_hit      (arrival_hit),
+    .arrival_slot     (arrival_slot),
+    .check_slot       (u_resolve.read_slot),
+    .running          (running),
+    .check_held       (u_resolve.timeout_wait),
+    .expired_valid    (u_resolve.expired_valid),
+    .expired_live     (u_resolve.expired_live),
+    .check_live       (u_resolve.check_live_q)
 );
 
 bind ak_snoop_resolve ak_snoop_resolve_chk u_snoop_resolve_chk (

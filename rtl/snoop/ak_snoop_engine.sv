@@ -4,7 +4,7 @@ module ak_snoop_engine
 #(
     parameter int unsigned HOSTS       = 2,
     parameter int unsigned FILTER_SETS = 4096,
-    parameter int unsigned WAIT_DEPTH  = 4      // requests waiting per set of targets
+    parameter int unsigned WAIT_DEPTH  = MaxSnoops / HOSTS  // requests waiting per set of targets
 ) (
     input logic clk,
     input logic rst_n,
@@ -264,9 +264,9 @@ module ak_snoop_engine
   assign host_room = slot_offer_valid & tag_offer_valid;
 
   // REQUEST QUEUES
-  // Requests wait in one queue per set of targets (host 0, host 1, both), so
-  // a host without a free slot or tag holds up only the requests that
-  // include it.
+  // One queue per set of targets (host 0, host 1, both), each as deep as a
+  // host's cap, so a host without a free slot or tag holds up only the
+  // requests that include it and never the port.
   ak_snoop_requests #(
       .HOSTS(HOSTS),
       .DEPTH(WAIT_DEPTH)

@@ -51,7 +51,17 @@ module ak_snoop_engine_chk
     input logic [HOSTS-1:0] tag_offer_valid,
     input logic [HOSTS-1:0] issue_overflow,
     input logic [HOSTS-1:0] sent_unknown,
-    input logic [BACKLOG_WIDTH-1:0] sent_backlog
+    input logic [BACKLOG_WIDTH-1:0] sent_backlog,
+
+    // TIMEOUT CHECK
+    input logic [            HOSTS-1:0]                     arrival_hit,
+    input logic [            HOSTS-1:0][SnoopSlotWidth-1:0] arrival_slot,
+    input logic [   SnoopSlotWidth-1:0]                     check_slot,    // compared this cycle
+    input logic [        MaxSnoops-1:0]                     running,
+    input logic                                             check_held,
+    input logic                                             expired_valid,
+    input logic                                             expired_live,
+    input logic                                             check_live
 );
 
   localparam logic [NumHosts-1:0] BuildHosts = NumHosts'((1 << HOSTS) - 1);
@@ -266,6 +276,35 @@ module ak_snoop_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid && done.dirty |-> written_q[done.entry])
   else $error("ak_snoop_engine: dirty done for entry %0d without a line written", done.entry);
+
+  // RESPONSE IN THE TIMEOUT CHECK
+  // A response that arrives while its slot is compared is forwarded into the
+  // expiry registers, so the timeout it would have caused is dropped.
+  logic arrival_on_check;
+  logic arrival_on_check_q;
+
+  always_comb begin
+    arrival_on_check = 1'b0;
+    for (int host = 0; host < HOSTS; host++) begin
+      arrival_on_check = arrival_on_check || (arrival_hit[host] && arrival_slot[host] == check_slot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_on_check_q <= 1'b0;
+    end else begin
+      arrival_on_check_q <= arrival_on_check && running[check_slot] && !check_held;
+    end
+  end
+
+  arrival_stops_expiry :
+  assert property (@(posedge clk) disable iff (!rst_n) arrival_on_check_q |-> !expired_live)
+  else $error("ak_snoop_engine: a response that arrived during its timeout check timed out");
+
+  arrival_in_timeout_check :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      arrival_on_check_q && expired_valid && !check_live);
 
   no_grant_left :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !granted_q[done.entry])

@@ -103,6 +103,8 @@ module ak_tracker
   logic         [TRACKERS-1:0][     NumHosts-1:0] entry_snoop_hosts;
   logic         [TRACKERS-1:0][     NumHosts-1:0] entry_snoop_excl;
   logic         [NumHosts-1:0][     TRACKERS-1:0] merge_open;
+  logic         [TRACKERS-1:0]                    merge_taken;
+  logic         [TRACKERS-1:0]                    entry_pass_refused;
 
   // ALLOCATION AND CHAINS
   logic       [      NumLanes-1:0][EntryWidth-1:0] offer_entry;
@@ -131,7 +133,6 @@ module ak_tracker
   logic                                            link_pair;
 
   // BIAS
-  logic       [    NumLanes-1:0] cam_fire;
   alloc_req_t [    NumLanes-1:0] cam_req;
   logic       [NumHeadPorts-1:0] head_device;
 
@@ -194,6 +195,7 @@ module ak_tracker
   logic          [ NumMergePorts-1:0][EntryWidth-1:0] merge_done_entry;
 
   logic [NumLanes-1:0]                 merge_valid;
+  logic [NumLanes-1:0]                 merge_second;
   logic [NumLanes-1:0][EntryWidth-1:0] merge_target;
   logic [NumLanes-1:0][EntryWidth-1:0] merge_writer;
   logic [NumLanes-1:0]                 route_valid;
@@ -201,6 +203,7 @@ module ak_tracker
   logic [NumLanes-1:0][EntryWidth-1:0] route_target;
   logic [NumLanes-1:0][EntryWidth-1:0] route_slot;
   logic [NumLanes-1:0]                 route_merge;
+  logic [NumLanes-1:0]                 route_second;
   logic [NumLanes-1:0]                 route_land;
   logic [NumLanes-1:0]                 route_stale;
   logic [NumLanes-1:0]                 route_live;
@@ -238,7 +241,6 @@ module ak_tracker
       .recall_take   (recall_take),
       .internal_take (internal_take),
       .transparent   (transparent),
-      .cam_fire      (cam_fire),
       .cam_req       (cam_req),
       .stage_valid   (stage_valid),
       .stage_entry   (stage_entry),
@@ -315,8 +317,9 @@ module ak_tracker
   ) u_writeback (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .alloc_fire          (cam_fire),
-      .alloc_req           (cam_req),
+      .alloc_fire          (alloc_fire),
+      .alloc_req           (alloc_req),
+      .compare_req         (cam_req),
       .room                (writeback_room),
       .stage_valid         (stage_valid),
       .stage_entry         (stage_entry),
@@ -324,6 +327,7 @@ module ak_tracker
       .stage_pair          (stage_pair),
       .first_head          (first_head),
       .merge_open          (merge_open),
+      .merge_taken         (merge_taken),
       .entry_claimed       (entry_claimed),
       .entry_req           (entry_req),
       .wake_valid          (wake_valid),
@@ -335,9 +339,13 @@ module ak_tracker
       .solo_valid          (solo_valid),
       .solo_entry          (solo_entry),
       .merge_valid         (merge_valid),
+      .merge_second        (merge_second),
       .merge_target        (merge_target),
       .merge_writer        (merge_writer),
       .merge_rejected      (entry_merge_rejected),
+      .entry_passed        (entry_passed),
+      .entry_refused       (entry_pass_refused),
+      .entry_snoop_hosts   (entry_snoop_hosts),
       .read_inflight       (entry_read_inflight),
       .read_pop_valid      (read_pop_valid),
       .read_pop_entry      (read_pop_entry),
@@ -351,6 +359,7 @@ module ak_tracker
       .route_target        (route_target),
       .route_slot          (route_slot),
       .route_merge         (route_merge),
+      .route_second        (route_second),
       .route_land          (route_land),
       .route_stale         (route_stale),
       .route_live          (route_live),
@@ -391,6 +400,7 @@ module ak_tracker
       .result_done     (result_done),
       .result_stale    (result_stale),
       .result_read_hold(result_read_hold),
+      .result_retry    (result_retry),
       .result          (result),
       .done_valid      (done_valid),
       .done            (done),
@@ -399,12 +409,14 @@ module ak_tracker
       .land_entry      (snoop.land_entry),
       .land_ready      (snoop.land_ready),
       .merge_valid     (merge_valid),
+      .merge_second    (merge_second),
       .merge_target    (merge_target),
       .merge_writer    (merge_writer),
       .route_valid     (route_valid),
       .route_writer    (route_writer),
       .route_target    (route_target),
       .route_merge     (route_merge),
+      .route_second    (route_second),
       .route_land      (route_land),
       .route_stale     (route_stale),
       .route_live      (route_live),
@@ -439,6 +451,8 @@ module ak_tracker
       .snoop_hosts     (entry_snoop_hosts),
       .snoop_excl      (entry_snoop_excl),
       .merge_open      (merge_open),
+      .merge_taken     (merge_taken),
+      .pass_refused    (entry_pass_refused),
       .result_reject   (result_reject),
       .result_verdict  (result_verdict),
       .result_own_stale(result_own_stale),

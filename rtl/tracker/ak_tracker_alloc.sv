@@ -1,4 +1,4 @@
-// Allocation readies of both lanes from quotas and reserves, and the recall slot on lane 1.
+// Allocation readies of both lanes from quotas and reserves, and the internal share of lane 1's slot.
 module ak_tracker_alloc
   import ak_pkg::*, ak_tracker_pkg::*;
 #(
@@ -21,8 +21,9 @@ module ak_tracker_alloc
     input  logic       [NumLanes-1:0] writeback_room,
     input  logic       [NumLanes-1:0] bias_ready,      // the bias unit takes the lane's lookup
     input  logic                      slot_hold,       // lane 1's slot links a released waiter
+    output logic                      verdict_hold,    // keep lane 1's next slot for its requests
 
-    // RECALLS
+    // INTERNAL ENTRIES
     input  logic       recall_valid,
     input  alloc_req_t recall_req,
     output logic       recall_take,
@@ -44,9 +45,14 @@ module ak_tracker_alloc
 );
 
   localparam int unsigned IndexWidth = $clog2(TRACKERS);
-  localparam int unsigned SignedWidth = CountWidth + 2;
+  localparam int unsigned SignedWidth = CountWidth + 3;
+  localparam int unsigned PortCountWidth = $clog2(NumRetirePorts + 1);
 
-  logic                                      init_done_q;
+  // Longest wait of an internal entry or a waiter verdict for lane 1's slot
+  // while lane 1 allocates every cycle
+  localparam int unsigned SlotShare = 32;
+  localparam int unsigned ShareWidth = $clog2(SlotShare);
+  localparam int unsigned InternalEntries = internal_entries(TRACKERS);
 
   function automatic pool_e pool_of(int lane, logic writeback);
     if (writeback) begin
@@ -54,13 +60,14 @@ module ak_tracker_alloc
     end
     return (lane == 0) ? PoolLane0 : PoolLane1;
   endfunction
+
+  logic                                      init_done_q;
   logic [      NumLanes-1:0]                 writeback_lane;
   logic [      NumLanes-1:0]                 request_fire;
   logic [      NumLanes-1:0]                 writeback_fire;
   logic [      NumLanes-1:0][CountWidth-1:0] lane_count_q;
   logic [      NumLanes-1:0][CountWidth-1:0] writeback_count_q;
-  logic [NumRetirePorts-1:0]                 released_valid_q;
-  logic [NumRetirePorts-1:0][EntryWidth-1:0] released_entry_q;
+  logic [    CountWidth-1:0]                 internal_count_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -79,40 +86,32 @@ module ak_tracker_alloc
     end
   end
 
-  // ROOM FLAGS
-  // Quotas and reserves are compared against next cycle's counts, so the
-  // ready terms come straight from flops. A register write to the quota or
-  // the reserve therefore takes effect one cycle late. The unused part of
-  // each host's writeback reserve is held back from requests and recalls.
-  logic [NumLanes-1:0]                 lane_room_q;
-  logic [NumLanes-1:0]                 writeback_room_q;
-  logic [NumLanes-1:0]                 none_left_q;
-  logic                                one_left_q;
-  logic                                recall_room_q;
-  logic [NumLanes-1:0][CountWidth-1:0] lane_count_next;
-  logic [NumLanes-1:0][CountWidth-1:0] writeback_count_next;
-  logic [CountWidth-1:0]               free_next;
+  // RELEASES
+  // A retirement reaches the counts in two register stages: the retire ports
+  // are registered, then the pools of the retired entries are read and
+  // counted. The free count rises one cycle after the retirement, so the
+  // entries of the first stage are taken off it again below. The pool field
+  // is still intact in the second stage, because a released entry reaches an
+  // offer at the earliest two cycles after its retirement.
+  logic [NumRetirePorts-1:0]                     released_valid_q;
+  logic [NumRetirePorts-1:0][  EntryWidth-1:0]   released_entry_q;
+  logic [      NumLanes-1:0][PortCountWidth-1:0] released_lane_q;
+  logic [      NumLanes-1:0][PortCountWidth-1:0] released_writeback_q;
+  logic [PortCountWidth-1:0]                     released_internal_q;
+  logic [PortCountWidth-1:0]                     releasing_q;
 
-  always_comb begin
-    free_next = free_count;
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      free_next = free_next - CountWidth'(alloc_fire[lane]);
-    end
-    for (int port = 0; port < NumRetirePorts; port++) begin
-      free_next = free_next + CountWidth'(retire_valid[port]);
-    end
-  end
-
-  // Counts drop one cycle after the retirement, from a registered copy of
-  // the retire ports, which keeps the 256-way pool read off the retire
-  // paths. The counts only lag on the safe side. The pool field is still
-  // intact then, because a released entry reaches an offer at the earliest
-  // two cycles after its retirement.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       released_valid_q <= '0;
+      releasing_q      <= '0;
     end else begin
+      logic [PortCountWidth-1:0] releasing;
+      releasing = '0;
+      for (int port = 0; port < NumRetirePorts; port++) begin
+        releasing = releasing + PortCountWidth'(retire_valid[port]);
+      end
       released_valid_q <= retire_valid;
+      releasing_q      <= releasing;
     end
   end
 
@@ -120,105 +119,207 @@ module ak_tracker_alloc
     released_entry_q <= retire_entry;
   end
 
-  always_comb begin
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      logic [CountWidth-1:0] released;
-      logic [CountWidth-1:0] written_back;
-      released     = '0;
-      written_back = '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_lane_q      <= '0;
+      released_writeback_q <= '0;
+      released_internal_q  <= '0;
+    end else begin
+      logic [NumLanes-1:0][PortCountWidth-1:0] lane_sum;
+      logic [NumLanes-1:0][PortCountWidth-1:0] writeback_sum;
+      logic [PortCountWidth-1:0]               internal_sum;
+      lane_sum      = '0;
+      writeback_sum = '0;
+      internal_sum  = '0;
       for (int port = 0; port < NumRetirePorts; port++) begin
+        pool_e pool;
+        pool = entry_pool[IndexWidth'(released_entry_q[port])];
         if (released_valid_q[port]) begin
-          if (entry_pool[IndexWidth'(released_entry_q[port])] == pool_of(lane, 1'b0)) begin
-            released = released + 1'b1;
+          for (int lane = 0; lane < NumLanes; lane++) begin
+            lane_sum[lane] = lane_sum[lane] + PortCountWidth'(pool == pool_of(lane, 1'b0));
+            writeback_sum[lane] =
+                writeback_sum[lane] + PortCountWidth'(pool == pool_of(lane, 1'b1));
           end
-          if (entry_pool[IndexWidth'(released_entry_q[port])] == pool_of(lane, 1'b1)) begin
-            written_back = written_back + 1'b1;
-          end
+          internal_sum = internal_sum + PortCountWidth'(pool == PoolInternal);
         end
       end
-      lane_count_next[lane] = lane_count_q[lane] + CountWidth'(request_fire[lane]) - released;
-      writeback_count_next[lane] =
-          writeback_count_q[lane] + CountWidth'(writeback_fire[lane]) - written_back;
+      released_lane_q      <= lane_sum;
+      released_writeback_q <= writeback_sum;
+      released_internal_q  <= internal_sum;
     end
   end
 
-  // KEPT ENTRIES
-  // A lane at or above its QUOTA_MIN leaves free the entries that the other
-  // lane still lacks to reach its own. A lane count drops one cycle after its
-  // retirement, while the free count rises at once, so this cycle's
-  // retirements are held back as well to avoid a lane taking an entry that
-  // is about to be kept for the other.
-  logic [   NumLanes-1:0]                  below_min;
-  logic [   NumLanes-1:0][SignedWidth-1:0] kept;
-  logic [SignedWidth-1:0]                  retiring;
+  // BASE COUNTS
+  // Counts and free entries with the releases of the second stage applied,
+  // from registers alone. The free count rises one cycle after a retirement,
+  // so the retirements in the first stage are taken off it again.
+  logic [NumLanes-1:0][CountWidth-1:0]  lane_base;
+  logic [NumLanes-1:0][CountWidth-1:0]  writeback_base;
+  logic [CountWidth-1:0]                internal_base;
+  logic [NumLanes-1:0][SignedWidth-1:0] lacking;
+  logic [NumLanes-1:0]                  below_min;
+  logic                                 internal_below_reserve;
+  logic [SignedWidth-1:0]               general;
+  logic [SignedWidth-1:0]               beside_minimums;
 
   always_comb begin
-    retiring = '0;
-    for (int port = 0; port < NumRetirePorts; port++) begin
-      retiring = retiring + SignedWidth'(retire_valid[port]);
-    end
+    logic [SignedWidth-1:0] free_base;
+    logic [SignedWidth-1:0] held_back;
+    logic [SignedWidth-1:0] internal_unused;
+    free_base = SignedWidth'(free_count) - SignedWidth'(releasing_q);
+    held_back = '0;
     for (int lane = 0; lane < NumLanes; lane++) begin
-      below_min[lane] = lane_count_next[lane] < cfg.quota_min[lane];
-    end
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      int other;
-      other = NumLanes - 1 - lane;
-      kept[lane] = '0;
-      if (!below_min[lane] && below_min[other]) begin
-        kept[lane] = SignedWidth'(cfg.quota_min[other]) - SignedWidth'(lane_count_next[other]) +
-            retiring;
+      lane_base[lane] = lane_count_q[lane] - CountWidth'(released_lane_q[lane]);
+      writeback_base[lane] = writeback_count_q[lane] - CountWidth'(released_writeback_q[lane]);
+      if (writeback_lane[lane]) begin
+        held_back = held_back + SignedWidth'(WRITEBACK_RESERVE) -
+            SignedWidth'(writeback_base[lane]);
+      end
+      below_min[lane] = lane_base[lane] < cfg.quota_min[lane];
+      lacking[lane] = '0;
+      if (below_min[lane]) begin
+        lacking[lane] = SignedWidth'(cfg.quota_min[lane]) - SignedWidth'(lane_base[lane]);
       end
     end
+    internal_base = internal_count_q - CountWidth'(released_internal_q);
+    internal_below_reserve = internal_base < cfg.internal_reserve;
+    internal_unused = '0;
+    if (internal_below_reserve) begin
+      internal_unused = SignedWidth'(cfg.internal_reserve) - SignedWidth'(internal_base);
+    end
+    general = free_base - held_back - internal_unused;
+    beside_minimums = free_base - held_back - lacking[0] - lacking[1];
+  end
+
+  // ROOM FLAGS
+  // Every flag is a register. Its compares are made on the base counts for
+  // each number of allocations that this cycle can bring, and the
+  // allocations only pick one of them. A writeback uses its own reserve and
+  // an internal entry the unused part of INT_RESERVE, so neither changes the
+  // entries general to the lanes. A release lowers a count two cycles after
+  // the retirement and frees room in the flags a cycle after that. A
+  // register write to a quota or a reserve also takes effect one cycle late.
+  localparam int unsigned Steps = 5;  // allocations of a cycle, from -1 to 3
+  localparam int unsigned StepWidth = $clog2(Steps);
+
+  logic [NumLanes-1:0] lane_room_q;
+  logic [NumLanes-1:0] writeback_room_q;
+  logic [NumLanes-1:0] none_left_q;
+  logic                one_left_q;
+  logic                internal_room_q;
+
+  logic [NumLanes-1:0][Steps-1:0] none_left_at;
+  logic [Steps-1:0]               one_left_at;
+  logic [Steps-1:0]               internal_ample_at;
+  logic [Steps-1:0]               internal_last_at;
+  logic [NumLanes-1:0][1:0]       lane_room_at;
+  logic [NumLanes-1:0][1:0]       writeback_room_at;
+  logic [1:0]                     internal_limit_at;
+
+  always_comb begin
+    for (int step = 0; step < Steps; step++) begin
+      logic [SignedWidth-1:0] taken;
+      taken = SignedWidth'(step) - SignedWidth'(1);
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        none_left_at[lane][step] = $signed(general - lacking[NumLanes-1-lane]) <= $signed(taken);
+      end
+      one_left_at[step]       = general == taken + SignedWidth'(2);
+      internal_ample_at[step] = $signed(beside_minimums) >= $signed(taken + SignedWidth'(3));
+      internal_last_at[step]  = beside_minimums == taken + SignedWidth'(2);
+    end
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      lane_room_at[lane][0] = lane_base[lane] < cfg.quota_max[lane];
+      lane_room_at[lane][1] = lane_base[lane] + 1'b1 < cfg.quota_max[lane];
+      writeback_room_at[lane][0] = writeback_lane[lane] &&
+          writeback_base[lane] < CountWidth'(WRITEBACK_RESERVE);
+      writeback_room_at[lane][1] = writeback_lane[lane] &&
+          writeback_base[lane] + 1'b1 < CountWidth'(WRITEBACK_RESERVE);
+    end
+    internal_limit_at[0] = internal_base < CountWidth'(InternalEntries);
+    internal_limit_at[1] = internal_base + 1'b1 < CountWidth'(InternalEntries);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lane_count_q      <= '0;
       writeback_count_q <= '0;
+      internal_count_q  <= '0;
       lane_room_q       <= '0;
       writeback_room_q  <= '0;
       none_left_q       <= '1;
       one_left_q        <= 1'b0;
-      recall_room_q     <= 1'b0;
+      internal_room_q   <= 1'b0;
     end else begin
-      logic [SignedWidth-1:0] held_back;
-      logic [SignedWidth-1:0] general;
-      logic [SignedWidth-1:0] beside_writebacks;
-      logic [SignedWidth-1:0] spare;
-      held_back = '0;
+      logic [StepWidth-1:0] general_taken;
+      logic [StepWidth-1:0] beside_taken;
+      logic [NumLanes-1:0]  none_left;
+      logic [NumLanes-1:0]  lane_room;
+      general_taken = StepWidth'(request_fire[0]) + StepWidth'(request_fire[1]) +
+          StepWidth'(recall_take && !internal_below_reserve);
+      beside_taken = StepWidth'(request_fire[0] && !below_min[0]) +
+          StepWidth'(request_fire[1] && !below_min[1]) + StepWidth'(recall_take);
       for (int lane = 0; lane < NumLanes; lane++) begin
-        if (writeback_lane[lane]) begin
-          held_back = held_back + SignedWidth'(WRITEBACK_RESERVE) -
-              SignedWidth'(writeback_count_next[lane]);
-        end
+        logic [StepWidth-1:0] other_filled;
+        other_filled = StepWidth'(request_fire[NumLanes-1-lane] && below_min[NumLanes-1-lane]);
+        none_left[lane] = none_left_at[lane][general_taken+StepWidth'(1)-other_filled];
+        lane_room[lane] = lane_room_at[lane][request_fire[lane]];
+        lane_count_q[lane] <= lane_base[lane] + CountWidth'(request_fire[lane]);
+        writeback_count_q[lane] <= writeback_base[lane] + CountWidth'(writeback_fire[lane]);
+        writeback_room_q[lane] <= writeback_room_at[lane][writeback_fire[lane]];
       end
-      beside_writebacks = SignedWidth'(free_next) - held_back;
-      general = beside_writebacks - SignedWidth'(cfg.internal_reserve);
-      spare = SignedWidth'(free_next) - SignedWidth'(cfg.internal_reserve);
+      internal_count_q <= internal_base + CountWidth'(recall_take);
+      lane_room_q      <= lane_room;
+      none_left_q      <= none_left;
+      one_left_q       <= one_left_at[general_taken];
 
-      lane_count_q      <= lane_count_next;
-      writeback_count_q <= writeback_count_next;
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        lane_room_q[lane] <= lane_count_next[lane] < cfg.quota_max[lane];
-        writeback_room_q[lane] <= writeback_lane[lane] &&
-            writeback_count_next[lane] < CountWidth'(WRITEBACK_RESERVE);
-      end
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        none_left_q[lane] <= $signed(spare - (held_back + kept[lane])) <= 0;
-      end
-      one_left_q <= general == SignedWidth'(1);
-
-      // A recall may share the cycle with a lane 0 request for the last entry.
-      recall_room_q <= $signed(beside_writebacks) >= 2 ||
-          ($signed(beside_writebacks) == 1 && $signed(general) <= 0);
+      // An internal entry may share its cycle with a lane 0 request, so it
+      // takes the last entry only where lane 0 cannot.
+      internal_room_q <= internal_limit_at[recall_take] &&
+          (internal_ample_at[beside_taken] ||
+           (internal_last_at[beside_taken] && (none_left[0] || !lane_room[0])));
     end
   end
 
-  // RECALL SLOT
-  // An internal entry takes lane 1's entry and CAM port for one cycle,
-  // unless a released bias waiter holds the CAM port in that cycle.
-  assign recall_take = init_done_q && recall_valid && recall_room_q && offer_valid[NumLanes-1] &&
-      !slot_hold;
+  // LANE 1 SLOT
+  // Internal entries take lane 1's offer in a cycle in which lane 1 offers
+  // nothing. Waiter verdicts are held off for a cycle after each lane 1
+  // allocation. Either one that has waited SlotShare cycles gets the next
+  // slot, with lane 1's readies low.
+  logic                  internal_due_q;
+  logic [ShareWidth-1:0] internal_wait_q;
+  logic                  lane_fired_q;
+  logic [ShareWidth-1:0] walk_wait_q;
+  logic                  internal_ready;
+
+  assign internal_ready = init_done_q && recall_valid && internal_room_q &&
+      offer_valid[NumLanes-1] && !slot_hold;
+  assign recall_take = internal_ready && !lane_valid[NumLanes-1];
+  assign verdict_hold = lane_fired_q && walk_wait_q != ShareWidth'(SlotShare - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      internal_due_q  <= 1'b0;
+      internal_wait_q <= '0;
+      lane_fired_q    <= 1'b0;
+      walk_wait_q     <= '0;
+    end else begin
+      lane_fired_q <= alloc_fire[NumLanes-1] && !recall_take;
+      if (internal_ready && !recall_take) begin
+        if (!internal_due_q) begin
+          internal_wait_q <= internal_wait_q + 1'b1;
+        end
+        internal_due_q <= internal_due_q || internal_wait_q == ShareWidth'(SlotShare - 2);
+      end else begin
+        internal_wait_q <= '0;
+        internal_due_q  <= 1'b0;
+      end
+      if (verdict_hold) begin
+        walk_wait_q <= walk_wait_q + 1'b1;
+      end else begin
+        walk_wait_q <= '0;
+      end
+    end
+  end
 
   // LANE TURNS
   // A single entry left above the reserves goes to the lane whose turn it
@@ -235,7 +336,7 @@ module ak_tracker_alloc
 
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      slot_free[lane] = !(lane == NumLanes - 1 && (recall_take || slot_hold));
+      slot_free[lane] = !(lane == NumLanes - 1 && (internal_due_q || slot_hold));
       lane_ready_writeback[lane] = init_done_q && offer_valid[lane] && writeback_room_q[lane] &&
           writeback_room[lane] && slot_free[lane];
     end

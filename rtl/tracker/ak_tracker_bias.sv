@@ -14,15 +14,16 @@ module ak_tracker_bias
     input  alloc_req_t [NumLanes-1:0] lane_req,
     output logic       [NumLanes-1:0] lane_bias_ready,  // the lane's request may be looked up
     output logic                      slot_hold,        // lane 1's slot links a released waiter
+    input  logic                      verdict_hold,     // lane 1 keeps its next slot
 
     input logic       [NumLanes-1:0]                 alloc_fire,
     input logic       [NumLanes-1:0][EntryWidth-1:0] alloc_entry,
     input alloc_req_t [NumLanes-1:0]                 alloc_req,
 
-    // LINE CAM PORTS
-    output logic       [NumLanes-1:0]                 cam_fire,
-    output logic       [NumLanes-1:0][EntryWidth-1:0] cam_entry,
-    output alloc_req_t [NumLanes-1:0]                 cam_req,
+    // INTAKE REGISTER
+    output logic       [NumLanes-1:0]                 intake_fire,
+    output logic       [NumLanes-1:0][EntryWidth-1:0] intake_entry,
+    output alloc_req_t [NumLanes-1:0]                 intake_req,
 
     // LINK STAGE
     input  logic [    NumLanes-1:0]                 stage_valid,
@@ -69,10 +70,13 @@ module ak_tracker_bias
 
   // LOOKUPS
   // Every lane request but a writeback is looked up in its allocation cycle.
-  // Internal entries and released waiters are not.
+  // Internal entries and released waiters are not. The answer is registered
+  // in the bias unit and arrives two cycles later, in the link stage.
   logic [NumLanes-1:0] lookup_valid;
-  logic [NumLanes-1:0] lookup_q;
+  logic [NumLanes-1:0] answer_lookup_q;
+  logic [NumLanes-1:0] stage_lookup_q;
   logic                waiter_device_q;
+  logic                stage_waiter_device_q;
 
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
@@ -134,30 +138,35 @@ module ak_tracker_bias
   );
 
   // A verdict arrives one cycle after its resolve, so lane 1's slot is kept
-  // free in that cycle for the waiter's CAM compare. A linked waiter then
-  // compares in the cycle of its verdict, ahead of every request that can
-  // still find its page unlocked.
+  // free in that cycle and the waiter takes lane 1's place in the intake
+  // register. It then compares one cycle after its verdict and links in the
+  // next, like a request allocated in the verdict cycle, ahead of every
+  // request that can still find its page unlocked.
   assign slot_hold = release_pending;
-  assign walk_hold = release_pending && internal_valid;
+  assign walk_hold = (release_pending && internal_valid) || verdict_hold;
 
   always_comb begin
-    cam_fire  = alloc_fire;
-    cam_entry = alloc_entry;
-    cam_req   = alloc_req;
+    intake_fire  = alloc_fire;
+    intake_entry = alloc_entry;
+    intake_req   = alloc_req;
     if (release_link) begin
-      cam_fire[NumLanes-1]  = 1'b1;
-      cam_entry[NumLanes-1] = release_entry;
-      cam_req[NumLanes-1]   = release_req;
+      intake_fire[NumLanes-1]  = 1'b1;
+      intake_entry[NumLanes-1] = release_entry;
+      intake_req[NumLanes-1]   = release_req;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lookup_q        <= '0;
-      waiter_device_q <= 1'b0;
+      answer_lookup_q       <= '0;
+      stage_lookup_q        <= '0;
+      waiter_device_q       <= 1'b0;
+      stage_waiter_device_q <= 1'b0;
     end else begin
-      lookup_q        <= lookup_valid;
-      waiter_device_q <= release_link && release_device;
+      answer_lookup_q       <= lookup_valid;
+      stage_lookup_q        <= answer_lookup_q;
+      waiter_device_q       <= release_link && release_device;
+      stage_waiter_device_q <= waiter_device_q;
     end
   end
 
@@ -166,12 +175,12 @@ module ak_tracker_bias
 
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      stage_wait[lane] = stage_valid[lane] && lookup_q[lane] &&
+      stage_wait[lane] = stage_valid[lane] && stage_lookup_q[lane] &&
           (bias.result[lane] == BiasMiss || bias.result[lane] == BiasLocked);
-      if (lookup_q[lane]) begin
+      if (stage_lookup_q[lane]) begin
         stage_device[lane] = bias.result[lane] == BiasDevice;
       end else begin
-        stage_device[lane] = lane == NumLanes - 1 && waiter_device_q;
+        stage_device[lane] = lane == NumLanes - 1 && stage_waiter_device_q;
       end
     end
   end

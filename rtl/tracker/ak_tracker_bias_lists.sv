@@ -112,6 +112,23 @@ module ak_tracker_bias_lists
   logic [NumAppends-1:0]                 chain_valid;  // append behind an existing tail
   logic [NumAppends-1:0][EntryWidth-1:0] chain_prev;
 
+  // The links of a cycle's appends are written into the next-entry array one
+  // cycle later, which keeps its write decode off the verdict. A waiter that
+  // leaves in that cycle takes its successor from the pending write.
+  logic [NumAppends-1:0]                 link_valid_q;
+  logic [NumAppends-1:0][EntryWidth-1:0] link_prev_q;
+  logic [NumAppends-1:0][EntryWidth-1:0] link_next_q;
+  logic [EntryWidth-1:0]                 successor;
+
+  always_comb begin
+    successor = next_q[IndexWidth'(pending_entry_q)];
+    for (int port = 0; port < NumAppends; port++) begin
+      if (link_valid_q[port] && (link_prev_q[port] == pending_entry_q)) begin
+        successor = link_next_q[port];
+      end
+    end
+  end
+
   always_comb begin
     head_d      = head_q;
     tail_d      = tail_q;
@@ -119,7 +136,7 @@ module ak_tracker_bias_lists
     chain_valid = '0;
     chain_prev  = '0;
     if (leave) begin
-      head_d[pending_list_q]  = next_q[IndexWidth'(pending_entry_q)];
+      head_d[pending_list_q]  = successor;
       count_d[pending_list_q] = count_q[pending_list_q] - 1'b1;
     end
     for (int port = 0; port < NumAppends; port++) begin
@@ -138,10 +155,17 @@ module ak_tracker_bias_lists
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q <= '0;
+      count_q      <= '0;
+      link_valid_q <= '0;
     end else begin
-      count_q <= count_d;
+      count_q      <= count_d;
+      link_valid_q <= chain_valid;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    link_prev_q <= chain_prev;
+    link_next_q <= append_entry;
   end
 
   always_ff @(posedge clk) begin
@@ -152,8 +176,8 @@ module ak_tracker_bias_lists
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : g_next
     always_ff @(posedge clk) begin
       for (int port = 0; port < NumAppends; port++) begin
-        if (chain_valid[port] && chain_prev[port] == EntryWidth'(entry)) begin
-          next_q[entry] <= append_entry[port];
+        if (link_valid_q[port] && link_prev_q[port] == EntryWidth'(entry)) begin
+          next_q[entry] <= link_next_q[port];
         end
       end
     end

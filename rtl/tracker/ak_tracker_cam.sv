@@ -58,15 +58,29 @@ module ak_tracker_cam
   logic [NumLanes-1:0][   EntryWidth-1:0] own_prev;
 
   // COMPARE
-  // Entries allocated last cycle are not tails yet, so they are compared
+  // Entries compared last cycle are not tails yet, so they are compared
   // against the link stage registers instead. Lane 1 of that cycle is the
   // younger one and wins. An entry of the link stage that is answered
   // without joining the chain is skipped, and the tail it would have
   // followed is still a tail in this cycle.
+  // The compare comes one cycle after allocation, when the entries being
+  // compared are valid already, so they are kept out of the line's members.
+  logic [TRACKERS-1:0] comparing;
+
+  always_comb begin
+    comparing = '0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (alloc_fire[lane]) begin
+        comparing[IndexWidth'(alloc_entry[lane])] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       for (int entry = 0; entry < TRACKERS; entry++) begin
-        same_line[lane][entry] = entry_valid[entry] && (entry_line[entry] == alloc_line[lane]);
+        same_line[lane][entry] = entry_valid[entry] && !comparing[entry] &&
+            (entry_line[entry] == alloc_line[lane]);
         match[lane][entry]     = same_line[lane][entry] && entry_tail[entry];
       end
       bypass[lane] = 1'b0;

@@ -26,6 +26,7 @@ module ak_tracker_chk
     input logic       [  NumLanes-1:0][EntryWidth-1:0] offer_entry,
     input logic       [  NumLanes-1:0][CountWidth-1:0] lane_count,
     input logic       [  NumLanes-1:0][CountWidth-1:0] writeback_count,
+    input logic       [CountWidth-1:0]                 internal_count,
     input logic       [CountWidth-1:0]                 free_count,
 
     // ENTRIES AND CHAINS
@@ -50,6 +51,11 @@ module ak_tracker_chk
     input logic [TRACKERS-1:0] entry_snoop_wait,
     input logic [TRACKERS-1:0] entry_merge_wait,
     input logic [TRACKERS-1:0] entry_dirty,
+
+    // WRITEBACK MERGES
+    input logic [     TRACKERS-1:0][           1:0] entry_merge_pending,
+    input logic [NumMergePorts-1:0]                 merge_done_valid,
+    input logic [NumMergePorts-1:0][EntryWidth-1:0] merge_done_entry,
 
     // QUEUES
     input logic [NumPushPorts-1:0]                 push_valid,
@@ -124,6 +130,7 @@ module ak_tracker_chk
     input logic       [NumLanes-1:0] bias_lookup_cacheable,
     input logic       [NumLanes-1:0] bias_lane_ready,
     input logic                      slot_hold,
+    input logic                      internal_due,
     input logic       [NumLanes-1:0] stage_wait,
     input alloc_req_t [TRACKERS-1:0] entry_req,
     input logic       [TRACKERS-1:0] entry_linked,
@@ -182,42 +189,55 @@ module ak_tracker_chk
   // register write reaches allocation one cycle late. The checks use the
   // settings of the cycle before.
   logic [  NumLanes-1:0][CountWidth-1:0] quota_seen_q;
+  logic [  NumLanes-1:0][CountWidth-1:0] cfg_seen_min_q;
   logic [CountWidth-1:0]                 reserve_seen_q;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      quota_seen_q[lane] <= CountWidth'(cfg.quota_max[lane]);
+      quota_seen_q[lane]   <= CountWidth'(cfg.quota_max[lane]);
+      cfg_seen_min_q[lane] <= CountWidth'(cfg.quota_min[lane]);
     end
     reserve_seen_q <= CountWidth'(cfg.internal_reserve);
   end
 
   // RESERVES
-  // Requests of one cycle together never dip into the internal reserve or
-  // into the unused part of a writeback reserve, and recalls never into the
-  // writeback reserves.
-  logic [CountWidth+1:0] held_back;
-  logic [CountWidth+1:0] taken;
+  // Requests of one cycle together never dip into the unused part of the
+  // internal reserve or of a writeback reserve. Internal entries never dip
+  // into the writeback reserves or into what a lane lacks to reach its
+  // QUOTA_MIN, and stay within their own limit.
+  localparam int unsigned SumWidth = CountWidth + 3;
+
+  logic [SumWidth-1:0] held_back;
+  logic [SumWidth-1:0] internal_unused;
+  logic [SumWidth-1:0] lacking;
+  logic [SumWidth-1:0] taken;
 
   always_comb begin
     held_back = '0;
+    lacking   = '0;
     for (int lane = 0; lane < NumLanes; lane++) begin
       if (lane < HOSTS) begin
-        held_back = held_back + (CountWidth + 2)'(WRITEBACK_RESERVE) -
-            (CountWidth + 2)'(writeback_count[lane]);
+        held_back = held_back + SumWidth'(WRITEBACK_RESERVE) - SumWidth'(writeback_count[lane]);
+      end
+      if (lane_count[lane] < cfg_seen_min_q[lane]) begin
+        lacking = lacking + SumWidth'(cfg_seen_min_q[lane]) - SumWidth'(lane_count[lane]);
       end
     end
-    taken = (CountWidth + 2)'(request_fire[0]) + (CountWidth + 2)'(request_fire[1]);
+    internal_unused = '0;
+    if (internal_count < reserve_seen_q) begin
+      internal_unused = SumWidth'(reserve_seen_q) - SumWidth'(internal_count);
+    end
+    taken = SumWidth'(request_fire[0]) + SumWidth'(request_fire[1]);
   end
 
   reserve_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      request_fire != '0 |->
-      (CountWidth + 2)'(free_count) >= held_back + (CountWidth + 2)'(reserve_seen_q) + taken);
+      request_fire != '0 |-> SumWidth'(free_count) >= held_back + internal_unused + taken);
 
-  recall_beside_writebacks :
+  internal_beside_minimums :
   assert property (@(posedge clk) disable iff (!rst_n)
-      recall_take |->
-      (CountWidth + 2)'(free_count) >= held_back + taken + 1'b1);
+      recall_take |-> SumWidth'(free_count) >= held_back + lacking + taken + 1'b1 &&
+      internal_count < CountWidth'(internal_entries(TRACKERS)));
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_reserve
     if (lane < HOSTS) begin : g_host
@@ -242,7 +262,8 @@ module ak_tracker_chk
 
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      lane_held[lane] = !bias_lane_ready[lane] || (lane == NumLanes - 1 && slot_hold);
+      lane_held[lane] = !bias_lane_ready[lane] ||
+          (lane == NumLanes - 1 && (slot_hold || internal_due));
     end
   end
 
@@ -250,7 +271,7 @@ module ak_tracker_chk
     for (int lane = 0; lane < NumLanes; lane++) begin
       passed_over[lane] = request_valid[lane] && !lane_ready[lane] && offer_valid[lane] &&
           !recall_take && !lane_held[lane] && lane_count[lane] < quota_seen_q[lane] &&
-          (CountWidth + 2)'(free_count) > held_back + (CountWidth + 2)'(reserve_seen_q) &&
+          SumWidth'(free_count) > held_back + internal_unused + lacking &&
           request_fire[1-lane];
     end
   end
@@ -311,8 +332,7 @@ module ak_tracker_chk
 
   recall_on_lane_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-      recall_take |-> alloc_fire[NumLanes-1] && !lane_ready[NumLanes-1] &&
-      !lane_ready_writeback[NumLanes-1]);
+      recall_take |-> alloc_fire[NumLanes-1] && !lane_valid[NumLanes-1]);
 
   distinct_offers :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -747,6 +767,113 @@ module ak_tracker_chk
           retire_valid[port] |->
           !is_internal(entry_req[IndexWidth'(retire_entry[port])].op));
     end
+  end
+
+  // EXCLUSIVE HOLDERS AND DEVICE WRITES
+  // An entry's snoop is outstanding from the engine's handshake to its done.
+  // While a snoop with an exclusive target is outstanding, a host may still
+  // write its line back, so no memory write of that line may go out.
+  logic [TRACKERS-1:0] snoop_out_q;
+  logic [TRACKERS-1:0] excl_out_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snoop_out_q <= '0;
+      excl_out_q  <= '0;
+    end else begin
+      if (done_valid) begin
+        snoop_out_q[IndexWidth'(done.entry)] <= 1'b0;
+        excl_out_q[IndexWidth'(done.entry)]  <= 1'b0;
+      end
+      if (snoop_valid && snoop_ready) begin
+        snoop_out_q[IndexWidth'(snoop_req.entry)] <= 1'b1;
+        excl_out_q[IndexWidth'(snoop_req.entry)]  <= snoop_req.excl_hosts != '0;
+      end
+    end
+  end
+
+  // SNOOP CAP
+  // Snoops held in the engine per host, counted from the handshakes. One slot
+  // of each host's share stays free for the engine's INV_SET.
+  localparam int unsigned SnoopRequestCap = MaxSnoops / HOSTS - 1;
+  localparam int unsigned SnoopHeldWidth = $clog2(MaxSnoops + 1);
+
+  logic [TRACKERS-1:0][NumHosts-1:0]       snoop_targets_q;
+  logic [NumHosts-1:0][SnoopHeldWidth-1:0] snoop_held_q;
+
+  always_ff @(posedge clk) begin
+    if (snoop_valid && snoop_ready) begin
+      snoop_targets_q[IndexWidth'(snoop_req.entry)] <= snoop_req.hosts;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      snoop_held_q <= '0;
+    end else begin
+      for (int host = 0; host < NumHosts; host++) begin
+        snoop_held_q[host] <= snoop_held_q[host] +
+            SnoopHeldWidth'(snoop_valid && snoop_ready && snoop_req.hosts[host]) -
+            SnoopHeldWidth'(done_valid && snoop_targets_q[IndexWidth'(done.entry)][host]);
+      end
+    end
+  end
+
+  function automatic logic line_held(logic [LineAddrWidth-1:0] line);
+    logic held;
+    held = 1'b0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (excl_out_q[entry] && entry_req[entry].line == line) begin
+        held = 1'b1;
+      end
+    end
+    return held;
+  endfunction
+
+  single_snoop_per_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snoop_valid && snoop_ready |-> !snoop_out_q[IndexWidth'(snoop_req.entry)]);
+
+  snoop_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> snoop_out_q[IndexWidth'(done.entry)]);
+
+  for (genvar channel = 0; channel < NumMemChannels; channel++) begin : g_held_line
+    no_write_while_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_valid[channel] && write_ready[channel] |-> !line_held(write_line[channel]));
+  end
+
+  for (genvar host = 0; host < NumHosts; host++) begin : g_snoop_cap
+    snoop_slot_left_for_setinv :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        snoop_held_q[host] <= SnoopHeldWidth'(SnoopRequestCap))
+    else $error("ak_tracker: snoops to host %0d take the slot left for INV_SET", host);
+  end
+
+  // MERGE PLACES
+  // A target hears that its merges are done only once every writer merged
+  // into it has filled, and never holds more writers than it has places.
+  logic merge_places_over;
+
+  always_comb begin
+    merge_places_over = 1'b0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      merge_places_over = merge_places_over || entry_merge_pending[entry] > 2'(NumHosts);
+    end
+  end
+
+  merge_places_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !merge_places_over)
+  else $error("ak_tracker: an entry holds more merged writers than merge places");
+
+  for (genvar port = 0; port < NumMergePorts; port++) begin : g_merge_done
+    merge_done_after_last_fill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_done_valid[port] |->
+        entry_merge_pending[IndexWidth'(merge_done_entry[port])] == '0)
+    else $error("ak_tracker: merge done for entry %0d with a merged writer still to fill",
+                merge_done_entry[port]);
   end
 
 endmodule

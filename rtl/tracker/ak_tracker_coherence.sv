@@ -24,6 +24,7 @@ module ak_tracker_coherence
     input logic           [FilterResultPorts-1:0] result_done,  // PassDone or PassLockedWb
     input logic           [FilterResultPorts-1:0] result_stale, // own WR_EVICT not exclusive
     input logic           [FilterResultPorts-1:0] result_read_hold,
+    input logic           [FilterResultPorts-1:0] result_retry,  // back to its pass queue
     input filter_result_t [FilterResultPorts-1:0] result,
 
     // SNOOP ENGINE
@@ -36,6 +37,7 @@ module ak_tracker_coherence
 
     // WRITEBACK MERGES
     input logic [NumLanes-1:0]                 merge_valid,  // link stage decision
+    input logic [NumLanes-1:0]                 merge_second, // takes the other host's place
     input logic [NumLanes-1:0][EntryWidth-1:0] merge_target,
     input logic [NumLanes-1:0][EntryWidth-1:0] merge_writer,
 
@@ -43,6 +45,7 @@ module ak_tracker_coherence
     input logic [NumLanes-1:0][EntryWidth-1:0] route_writer,
     input logic [NumLanes-1:0][EntryWidth-1:0] route_target,
     input logic [NumLanes-1:0]                 route_merge,
+    input logic [NumLanes-1:0]                 route_second,
     input logic [NumLanes-1:0]                 route_land,
     input logic [NumLanes-1:0]                 route_stale,
     input logic [NumLanes-1:0]                 route_live,    // a snoop of the writer was live
@@ -86,6 +89,8 @@ module ak_tracker_coherence
     output logic [TRACKERS-1:0][NumHosts-1:0]  snoop_hosts,
     output logic [TRACKERS-1:0][NumHosts-1:0]  snoop_excl,
     output logic [NumHosts-1:0][TRACKERS-1:0]  merge_open,  // a writeback of the host may merge
+    output logic [TRACKERS-1:0]                merge_taken,  // first merge place taken
+    output logic [TRACKERS-1:0]                pass_refused,  // a pass was refused since allocation
 
     // PER-PORT ANSWERS
     output logic [FilterResultPorts-1:0]                 result_reject,  // routed merge dropped now
@@ -100,8 +105,14 @@ module ak_tracker_coherence
   localparam int unsigned IndexWidth = $clog2(TRACKERS);
   localparam int unsigned HostWidth = $clog2(NumHosts);
 
-  // Merge bookkeeping of a target entry
-  logic [TRACKERS-1:0]                 merge_taken;
+  // Merge bookkeeping of a target entry. The first place is judged by the
+  // target's pass, the second place by its own route after that pass.
+  logic [TRACKERS-1:0]                 merge_taken_q;
+  logic [TRACKERS-1:0]                 merge_second_taken;
+  logic [TRACKERS-1:0]                 merge_second_landed;
+  logic [TRACKERS-1:0]                 merge_second_early;  // landed before the pass, no live snoop
+  logic [TRACKERS-1:0][EntryWidth-1:0] merge_second_writer;
+  logic [TRACKERS-1:0][1:0]            merge_pending;  // merged writers not yet filled
   logic [TRACKERS-1:0]                 merge_routed;
   logic [TRACKERS-1:0]                 merge_bad;      // the writer was found stale at its route
   logic [TRACKERS-1:0]                 merge_confirmed;  // the writer's snoop was live at its route
@@ -116,34 +127,116 @@ module ak_tracker_coherence
   logic [TRACKERS-1:0]                 merged;
   logic [TRACKERS-1:0][EntryWidth-1:0] merged_into;
 
+  // Merge decisions of the link stage, applied one cycle later
+  logic [NumLanes-1:0]                 merge_staged_q;
+  logic [NumLanes-1:0]                 merge_second_q;
+  logic [NumLanes-1:0][EntryWidth-1:0] merge_target_q;
+  logic [NumLanes-1:0][EntryWidth-1:0] merge_writer_q;
+  logic [TRACKERS-1:0]                 first_staged;   // a staged merge takes the first place
+  logic [TRACKERS-1:0]                 second_staged;  // a staged merge takes the second place
+  logic [TRACKERS-1:0][ HostWidth-1:0] first_host;
+  logic [TRACKERS-1:0]                 merge_wait_q;
+
+  // Writeback routes, applied one cycle later
+  logic [NumLanes-1:0]                 route_staged_q;
+  logic [NumLanes-1:0][EntryWidth-1:0] route_writer_q;
+  logic [NumLanes-1:0][EntryWidth-1:0] route_target_q;
+  logic [NumLanes-1:0]                 route_merge_q;
+  logic [NumLanes-1:0]                 route_second_q;
+  logic [NumLanes-1:0]                 route_land_q;
+  logic [NumLanes-1:0]                 route_stale_q;
+  logic [NumLanes-1:0]                 route_live_q;
+  logic [NumLanes-1:0]                 route_poison_q;
+  logic [TRACKERS-1:0]                 dirty_q;
+  logic [TRACKERS-1:0]                 line_poison_q;
+  logic [TRACKERS-1:0]                 dropped_q;
+  logic [TRACKERS-1:0]                 check_live_q;
+
+  // Merge verdicts of the pass results, applied one cycle later
+  logic [FilterResultPorts-1:0]                 reject_staged_q;
+  logic [FilterResultPorts-1:0]                 verdict_staged_q;
+  logic [FilterResultPorts-1:0]                 doubt_staged_q;
+  logic [FilterResultPorts-1:0][EntryWidth-1:0] verdict_entry_q;
+  logic [TRACKERS-1:0]                          merge_rejected_q;
+
+  // Writer fills, counted one cycle later
+  logic [NumLanes-1:0]                 fill_merged_q;
+  logic [NumLanes-1:0][EntryWidth-1:0] fill_target_q;
+
   // Busy ways
   logic [TRACKERS-1:0]                        hold_valid;
   logic [TRACKERS-1:0][FilterSetWidthMax-1:0] hold_set;
   logic [TRACKERS-1:0][   FilterWayWidth-1:0] hold_way;
 
-  // STALE WRITEBACKS
-  // A writeback passes when its host held a live snoop for the line or set
-  // at its check, or else was the exclusive holder at the pass that decides.
-  // For a merge that is the target's pass, which also drops a merge into a
-  // locked-set pass because that pass reports no holder. A merge routed
-  // before that pass is dropped here, one not yet routed at its route.
-  always_comb begin
-    for (int port = 0; port < FilterResultPorts; port++) begin
-      logic [IndexWidth-1:0] target;
-      logic                  exclusive;
-      logic                  failed;
-      target = IndexWidth'(result[port].entry);
-      exclusive = result[port].status == PassDone &&
-          result[port].snoop_excl[merge_host[target]];
-      failed = result_done[port] && merge_taken[target] && !exclusive;
-      result_reject[port] = failed && merge_routed[target] && !merge_confirmed[target] &&
-          !merge_bad[target];
-      result_verdict[port] = failed && !merge_routed[target];
-      result_own_stale[port] = result_stale[port] && !check_live[target];
-      stale_log_valid[port] = result_reject[port];
-      stale_log_entry[port] = merged_writer[target];
-    end
-  end
+  // MERGE STAGES
+  ak_tracker_merge_stage #(
+      .TRACKERS(TRACKERS)
+  ) u_merge_stage (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .result_done        (result_done),
+      .result_stale       (result_stale),
+      .result             (result),
+      .merge_valid        (merge_valid),
+      .merge_second       (merge_second),
+      .merge_target       (merge_target),
+      .merge_writer       (merge_writer),
+      .route_valid        (route_valid),
+      .route_writer       (route_writer),
+      .route_target       (route_target),
+      .route_merge        (route_merge),
+      .route_second       (route_second),
+      .route_land         (route_land),
+      .route_stale        (route_stale),
+      .route_live         (route_live),
+      .route_poison       (route_poison),
+      .fill_valid         (fill_valid),
+      .fill_entry         (fill_entry),
+      .passed             (passed),
+      .merge_taken_q      (merge_taken_q),
+      .merge_host         (merge_host),
+      .merged_writer      (merged_writer),
+      .merge_second_writer(merge_second_writer),
+      .merge_second_landed(merge_second_landed),
+      .merge_second_early (merge_second_early),
+      .merge_routed       (merge_routed),
+      .merge_bad          (merge_bad),
+      .merge_confirmed    (merge_confirmed),
+      .check_live_q       (check_live_q),
+      .merge_pending      (merge_pending),
+      .merged             (merged),
+      .merged_into        (merged_into),
+      .merge_staged_q     (merge_staged_q),
+      .merge_second_q     (merge_second_q),
+      .merge_target_q     (merge_target_q),
+      .merge_writer_q     (merge_writer_q),
+      .route_staged_q     (route_staged_q),
+      .route_writer_q     (route_writer_q),
+      .route_target_q     (route_target_q),
+      .route_merge_q      (route_merge_q),
+      .route_second_q     (route_second_q),
+      .route_land_q       (route_land_q),
+      .route_stale_q      (route_stale_q),
+      .route_live_q       (route_live_q),
+      .route_poison_q     (route_poison_q),
+      .reject_staged_q    (reject_staged_q),
+      .verdict_staged_q   (verdict_staged_q),
+      .doubt_staged_q     (doubt_staged_q),
+      .verdict_entry_q    (verdict_entry_q),
+      .fill_merged_q      (fill_merged_q),
+      .fill_target_q      (fill_target_q),
+      .result_reject      (result_reject),
+      .result_verdict     (result_verdict),
+      .result_own_stale   (result_own_stale),
+      .stale_log_valid    (stale_log_valid),
+      .stale_log_entry    (stale_log_entry),
+      .merge_done_valid   (merge_done_valid),
+      .merge_done_entry   (merge_done_entry)
+  );
+
+  // Staged merges count as taken places until they are applied.
+  assign merge_wait  = merge_wait_q | first_staged | second_staged;
+  assign merge_taken = merge_taken_q | first_staged;
 
   assign stale = dropped | (not_exclusive & ~check_live);
 
@@ -156,24 +249,6 @@ module ak_tracker_coherence
       if (read_pop_valid[channel] && read_pop_entry[channel] == land_entry) begin
         land_ready = 1'b0;
       end
-    end
-  end
-
-  // MERGE DONE
-  // The writer's fill means its data is in the target slot.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      merge_done_valid <= '0;
-    end else begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        merge_done_valid[lane] <= fill_valid[lane] && merged[IndexWidth'(fill_entry[lane])];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      merge_done_entry[lane] <= merged_into[IndexWidth'(fill_entry[lane])];
     end
   end
 
@@ -192,16 +267,25 @@ module ak_tracker_coherence
     logic [FilterSetWidthMax-1:0] result_set;
     logic [FilterWayWidth-1:0]    result_way;
     logic                         reject_now;
+    logic                         reject_kept;
     logic                         own_stale_now;
     logic                         verdict_now;
+    logic                         doubt_poison_now;
+    logic                         refused_now;
     logic                         hold_read_now;
     logic                         merge_hit;
+    logic                         second_hit;
+    logic         [EntryWidth-1:0] second_writer_now;
+    logic                   [1:0] merge_hits;
+    logic                   [1:0] merge_fills;
     logic         [HostWidth-1:0] merge_host_now;
     logic         [EntryWidth-1:0] merge_writer_now;
     logic                         writer_hit;
     logic         [EntryWidth-1:0] writer_target_now;
     logic                         route_target_hit;
     logic                         route_land_now;
+    logic                         route_second_now;
+    logic                         second_land_now;
     logic                         route_stale_now;
     logic                         route_poison_now;
     logic                         route_writer_stale;
@@ -236,9 +320,7 @@ module ak_tracker_coherence
       result_holds       = 1'b0;
       result_set         = '0;
       result_way         = '0;
-      reject_now         = 1'b0;
       own_stale_now      = 1'b0;
-      verdict_now        = 1'b0;
       hold_read_now      = 1'b0;
       for (int port = 0; port < FilterResultPorts; port++) begin
         if (result_done[port] && result[port].entry == EntryWidth'(entry)) begin
@@ -249,10 +331,24 @@ module ak_tracker_coherence
           result_holds       = result[port].holds_way;
           result_set         = result[port].set;
           result_way         = result[port].way;
-          reject_now         = result_reject[port];
-          verdict_now        = result_verdict[port];
           own_stale_now      = result_stale[port];
           hold_read_now      = result_read_hold[port];
+        end
+      end
+
+      refused_now = 1'b0;
+      for (int port = 0; port < FilterResultPorts; port++) begin
+        refused_now = refused_now || (result_retry[port] && result[port].entry == EntryWidth'(entry));
+      end
+
+      reject_now       = 1'b0;
+      verdict_now      = 1'b0;
+      doubt_poison_now = 1'b0;
+      for (int port = 0; port < FilterResultPorts; port++) begin
+        if (verdict_entry_q[port] == EntryWidth'(entry)) begin
+          reject_now       = reject_now || reject_staged_q[port];
+          verdict_now      = verdict_now || verdict_staged_q[port];
+          doubt_poison_now = doubt_poison_now || doubt_staged_q[port];
         end
       end
 
@@ -260,24 +356,34 @@ module ak_tracker_coherence
       land_hit = land_ready && land_entry == EntryWidth'(entry);
 
       merge_hit         = 1'b0;
+      second_hit        = 1'b0;
+      second_writer_now = '0;
+      merge_hits        = '0;
       merge_host_now    = '0;
       merge_writer_now  = '0;
       writer_hit        = 1'b0;
       writer_target_now = '0;
       for (int lane = 0; lane < NumLanes; lane++) begin
-        if (merge_valid[lane] && merge_target[lane] == EntryWidth'(entry)) begin
-          merge_hit        = 1'b1;
-          merge_host_now   = HostWidth'(lane);
-          merge_writer_now = merge_writer[lane];
+        if (merge_staged_q[lane] && merge_target_q[lane] == EntryWidth'(entry)) begin
+          merge_hits = merge_hits + 2'd1;
+          if (merge_second_q[lane]) begin
+            second_hit        = 1'b1;
+            second_writer_now = merge_writer_q[lane];
+          end else begin
+            merge_hit        = 1'b1;
+            merge_host_now   = HostWidth'(lane);
+            merge_writer_now = merge_writer_q[lane];
+          end
         end
-        if (merge_valid[lane] && merge_writer[lane] == EntryWidth'(entry)) begin
+        if (merge_staged_q[lane] && merge_writer_q[lane] == EntryWidth'(entry)) begin
           writer_hit        = 1'b1;
-          writer_target_now = merge_target[lane];
+          writer_target_now = merge_target_q[lane];
         end
       end
 
       route_target_hit   = 1'b0;
       route_land_now     = 1'b0;
+      route_second_now   = 1'b0;
       route_stale_now    = 1'b0;
       route_poison_now   = 1'b0;
       route_writer_stale = 1'b0;
@@ -285,24 +391,37 @@ module ak_tracker_coherence
       route_live_now     = 1'b0;
       route_writer_live  = 1'b0;
       for (int lane = 0; lane < NumLanes; lane++) begin
-        if (route_valid[lane] && route_merge[lane] && route_target[lane] == EntryWidth'(entry)) begin
+        if (route_staged_q[lane] && route_merge_q[lane] &&
+            route_target_q[lane] == EntryWidth'(entry)) begin
           route_target_hit = 1'b1;
-          route_land_now   = route_land[lane];
-          route_stale_now  = route_stale[lane];
-          route_live_now   = route_live[lane];
-          route_poison_now = route_poison[lane];
+          route_land_now   = route_land_q[lane];
+          route_second_now = route_second_q[lane];
+          route_stale_now  = route_stale_q[lane];
+          route_live_now   = route_live_q[lane];
+          route_poison_now = route_poison_q[lane];
         end
-        if (route_valid[lane] && route_writer[lane] == EntryWidth'(entry)) begin
+        if (route_staged_q[lane] && route_writer_q[lane] == EntryWidth'(entry)) begin
           route_writer_hit   = 1'b1;
-          route_writer_stale = route_stale[lane];
-          route_writer_live  = route_live[lane];
+          route_writer_stale = route_stale_q[lane];
+          route_writer_live  = route_live_q[lane];
         end
       end
+
+      // A second place that lands beside a failed first place keeps its data.
+      second_land_now = route_target_hit && route_second_now && route_land_now;
+      reject_kept     = reject_now && !second_land_now;
 
       merge_done_hit = 1'b0;
       for (int port = 0; port < NumMergePorts; port++) begin
         merge_done_hit = merge_done_hit ||
             (merge_done_valid[port] && merge_done_entry[port] == EntryWidth'(entry));
+      end
+
+      merge_fills = '0;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (fill_merged_q[lane] && fill_target_q[lane] == EntryWidth'(entry)) begin
+          merge_fills = merge_fills + 2'd1;
+        end
       end
 
       issue_hit   = 1'b0;
@@ -323,16 +442,33 @@ module ak_tracker_coherence
       end
     end
 
+    assign first_staged[entry] = merge_hit;
+    assign second_staged[entry] = second_hit;
+    assign first_host[entry] = merge_hit ? merge_host_now : merge_host[entry];
+    assign dirty[entry] = !reject_kept && (dirty_q[entry] || (route_target_hit && route_land_now));
+    assign line_poison[entry] = doubt_poison_now || (!reject_kept &&
+        ((route_target_hit && route_land_now) ? route_poison_now : line_poison_q[entry]));
+    assign merge_rejected[entry] = merge_rejected_q[entry] || verdict_now || second_land_now;
+    assign dropped[entry] = route_writer_hit ? route_writer_stale : dropped_q[entry];
+    assign check_live[entry] = route_writer_hit ? route_writer_live : check_live_q[entry];
+
     // LINE POISON
-    // Memory data, then a landed line, then a timeout, in the order they can
-    // happen. A rejected merge leaves the slot to the memory read.
+    // A landed line, then memory data, then a timeout, in the order they can
+    // happen. A rejected merge leaves the slot to the memory read. The staged
+    // route and verdict come from the cycle before.
     always_comb begin
-      poison_next = line_poison[entry];
-      if (real_hit) begin
-        poison_next = poison_next || real_poison;
-      end
+      poison_next = line_poison_q[entry];
       if (route_target_hit && route_land_now) begin
         poison_next = route_poison_now;
+      end
+      if (reject_kept) begin
+        poison_next = 1'b0;
+      end
+      if (doubt_poison_now) begin
+        poison_next = 1'b1;
+      end
+      if (real_hit) begin
+        poison_next = poison_next || real_poison;
       end
       if (done_hit) begin
         if (done.timed_out && !done_write) begin
@@ -341,58 +477,92 @@ module ak_tracker_coherence
           poison_next = done.poison;
         end
       end
-      if (reject_now) begin
-        poison_next = 1'b0;
-      end
     end
 
     // FLAGS
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        pass_wait[entry]      <= 1'b0;
-        passed[entry]         <= 1'b0;
-        snoop_wait[entry]     <= 1'b0;
-        merge_wait[entry]     <= 1'b0;
-        merge_taken[entry]    <= 1'b0;
-        merge_routed[entry]   <= 1'b0;
-        merge_bad[entry]      <= 1'b0;
-        merge_confirmed[entry] <= 1'b0;
-        merge_rejected[entry] <= 1'b0;
-        merged[entry]         <= 1'b0;
-        dirty[entry]          <= 1'b0;
-        line_poison[entry]    <= 1'b0;
-        dropped[entry]        <= 1'b0;
-        check_live[entry]     <= 1'b0;
-        not_exclusive[entry]  <= 1'b0;
-        read_inflight[entry]  <= 1'b0;
-        read_held[entry]      <= 1'b0;
-        hold_valid[entry]     <= 1'b0;
-        waiter_valid[entry]   <= 1'b0;
+        pass_wait[entry]           <= 1'b0;
+        passed[entry]              <= 1'b0;
+        snoop_wait[entry]          <= 1'b0;
+        merge_wait_q[entry]        <= 1'b0;
+        merge_taken_q[entry]       <= 1'b0;
+        merge_second_taken[entry]  <= 1'b0;
+        merge_second_landed[entry] <= 1'b0;
+        merge_second_early[entry]  <= 1'b0;
+        pass_refused[entry]        <= 1'b0;
+        merge_pending[entry]       <= '0;
+        merge_routed[entry]        <= 1'b0;
+        merge_bad[entry]           <= 1'b0;
+        merge_confirmed[entry]     <= 1'b0;
+        merge_rejected_q[entry]    <= 1'b0;
+        merged[entry]              <= 1'b0;
+        dirty_q[entry]             <= 1'b0;
+        line_poison_q[entry]       <= 1'b0;
+        dropped_q[entry]           <= 1'b0;
+        check_live_q[entry]        <= 1'b0;
+        not_exclusive[entry]       <= 1'b0;
+        read_inflight[entry]       <= 1'b0;
+        read_held[entry]           <= 1'b0;
+        hold_valid[entry]          <= 1'b0;
+        waiter_valid[entry]        <= 1'b0;
       end else if (alloc_hit) begin
-        pass_wait[entry]      <= 1'b0;
-        passed[entry]         <= 1'b0;
-        snoop_wait[entry]     <= 1'b0;
-        merge_wait[entry]     <= 1'b0;
-        merge_taken[entry]    <= 1'b0;
-        merge_routed[entry]   <= 1'b0;
-        merge_bad[entry]      <= 1'b0;
-        merge_confirmed[entry] <= 1'b0;
-        merge_rejected[entry] <= 1'b0;
-        merged[entry]         <= 1'b0;
-        dirty[entry]          <= 1'b0;
-        line_poison[entry]    <= 1'b0;
-        dropped[entry]        <= 1'b0;
-        check_live[entry]     <= 1'b0;
-        not_exclusive[entry]  <= 1'b0;
-        read_inflight[entry]  <= 1'b0;
-        read_held[entry]      <= 1'b0;
-        hold_valid[entry]     <= internal_hit;
-        waiter_valid[entry]   <= internal_hit;
+        pass_wait[entry]           <= 1'b0;
+        passed[entry]              <= 1'b0;
+        snoop_wait[entry]          <= 1'b0;
+        merge_wait_q[entry]        <= 1'b0;
+        merge_taken_q[entry]       <= 1'b0;
+        merge_second_taken[entry]  <= 1'b0;
+        merge_second_landed[entry] <= 1'b0;
+        merge_second_early[entry]  <= 1'b0;
+        pass_refused[entry]        <= 1'b0;
+        merge_pending[entry]       <= '0;
+        merge_routed[entry]        <= 1'b0;
+        merge_bad[entry]           <= 1'b0;
+        merge_confirmed[entry]     <= 1'b0;
+        merge_rejected_q[entry]    <= 1'b0;
+        merged[entry]              <= 1'b0;
+        dirty_q[entry]             <= 1'b0;
+        line_poison_q[entry]       <= 1'b0;
+        dropped_q[entry]           <= 1'b0;
+        check_live_q[entry]        <= 1'b0;
+        not_exclusive[entry]       <= 1'b0;
+        read_inflight[entry]       <= 1'b0;
+        read_held[entry]           <= 1'b0;
+        hold_valid[entry]          <= internal_hit;
+        waiter_valid[entry]        <= internal_hit;
       end else begin
-        line_poison[entry] <= poison_next;
+        line_poison_q[entry] <= poison_next;
 
         if (activate_hit) begin
           pass_wait[entry] <= 1'b1;
+        end
+
+        // A staged route or verdict is older than the events of this cycle.
+        // A landed second place keeps a later first-place route from landing
+        // and its data from being cleared when the first place fails.
+        if (route_target_hit && !route_second_now) begin
+          merge_routed[entry]    <= 1'b1;
+          merge_bad[entry]       <= route_stale_now;
+          merge_confirmed[entry] <= route_live_now;
+        end
+        if (route_target_hit && route_land_now) begin
+          dirty_q[entry] <= 1'b1;
+        end
+        if (second_land_now) begin
+          merge_second_landed[entry] <= 1'b1;
+          merge_rejected_q[entry]    <= 1'b1;
+          merge_second_early[entry]  <= !route_live_now && !passed[entry];
+        end
+        if (route_writer_hit) begin
+          dropped_q[entry]    <= route_writer_stale;
+          check_live_q[entry] <= route_writer_live;
+        end
+        if (reject_kept) begin
+          dirty_q[entry] <= 1'b0;
+        end
+        if (verdict_now) begin
+          merge_rejected_q[entry] <= 1'b1;
         end
 
         if (result_hit) begin
@@ -408,49 +578,41 @@ module ak_tracker_coherence
           if (hold_read_now) begin
             read_held[entry] <= 1'b1;
           end
-          if (reject_now) begin
-            dirty[entry] <= 1'b0;
-          end
-          if (verdict_now) begin
-            merge_rejected[entry] <= 1'b1;
-          end
+        end
+        if (refused_now) begin
+          pass_refused[entry] <= 1'b1;
         end
 
         if (done_hit) begin
           snoop_wait[entry] <= 1'b0;
           if (done.timed_out && !done_write) begin
-            dirty[entry] <= 1'b1;
+            dirty_q[entry] <= 1'b1;
           end
         end
 
         if (land_hit) begin
-          dirty[entry] <= 1'b1;
+          dirty_q[entry] <= 1'b1;
         end
 
+        merge_pending[entry] <= merge_pending[entry] + merge_hits - merge_fills;
+        if (merge_hit || second_hit) begin
+          merge_wait_q[entry] <= 1'b1;
+        end
         if (merge_hit) begin
-          merge_wait[entry]  <= 1'b1;
-          merge_taken[entry] <= 1'b1;
+          merge_taken_q[entry] <= 1'b1;
+        end
+        if (second_hit) begin
+          merge_second_taken[entry] <= 1'b1;
         end
         if (writer_hit) begin
           merged[entry] <= 1'b1;
         end
 
-        if (route_target_hit) begin
-          merge_routed[entry]    <= 1'b1;
-          merge_bad[entry]       <= route_stale_now;
-          merge_confirmed[entry] <= route_live_now;
-          if (route_land_now) begin
-            dirty[entry] <= 1'b1;
-          end
-        end
-        if (route_writer_hit) begin
-          dropped[entry]    <= route_writer_stale;
-          check_live[entry] <= route_writer_live;
-        end
-
         if (merge_done_hit) begin
-          merge_wait[entry] <= 1'b0;
-          read_held[entry]  <= 1'b0;
+          read_held[entry] <= 1'b0;
+          if (!merge_hit && !second_hit) begin
+            merge_wait_q[entry] <= 1'b0;
+          end
         end
 
         if (issue_hit) begin
@@ -485,6 +647,9 @@ module ak_tracker_coherence
         merge_host[entry]   <= merge_host_now;
         merged_writer[entry] <= merge_writer_now;
       end
+      if (second_hit) begin
+        merge_second_writer[entry] <= second_writer_now;
+      end
       if (writer_hit) begin
         merged_into[entry] <= writer_target_now;
       end
@@ -492,10 +657,15 @@ module ak_tracker_coherence
   end
 
   // MERGE CANDIDATES
+  // Each host has a place of its own, so a writeback from a host that does
+  // not own the line cannot keep the owner's writeback from merging.
   always_comb begin
     for (int host = 0; host < NumHosts; host++) begin
       for (int entry = 0; entry < TRACKERS; entry++) begin
-        merge_open[host][entry] = !merge_taken[entry] &&
+        merge_open[host][entry] =
+            (!merge_taken[entry] ||
+             (!merge_second_taken[entry] && !second_staged[entry] &&
+              first_host[entry] != HostWidth'(host))) &&
             (pass_wait[entry] || (snoop_wait[entry] && snoop_hosts[entry][host]));
       end
     end

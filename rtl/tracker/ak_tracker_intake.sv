@@ -34,7 +34,6 @@ module ak_tracker_intake
 
     // LINK STAGE
     input  logic       [NumLanes-1:0]                 transparent,
-    output logic       [NumLanes-1:0]                 cam_fire,
     output alloc_req_t [NumLanes-1:0]                 cam_req,
     output logic       [NumLanes-1:0]                 stage_valid,
     output logic       [NumLanes-1:0][EntryWidth-1:0] stage_entry,
@@ -81,6 +80,11 @@ module ak_tracker_intake
   logic                                 internal_valid;
   alloc_req_t                           internal_req;
   logic                                 slot_hold;
+  logic       [NumLanes-1:0]                 intake_fire;
+  logic       [NumLanes-1:0][EntryWidth-1:0] intake_entry;
+  alloc_req_t [NumLanes-1:0]                 intake_req;
+  logic       [NumLanes-1:0]                 cam_fire;
+  logic                                 verdict_hold;
   logic       [NumLanes-1:0][EntryWidth-1:0] cam_entry;
   logic       [NumLanes-1:0]                 stage_wait;
   logic       [NumLanes-1:0]                 unlinked;
@@ -102,6 +106,7 @@ module ak_tracker_intake
       .writeback_room      (writeback_room),
       .bias_ready          (lane_bias_ready),
       .slot_hold           (slot_hold),
+      .verdict_hold        (verdict_hold),
       .recall_valid        (internal_valid),
       .recall_req          (internal_req),
       .recall_take         (internal_take),
@@ -151,12 +156,13 @@ module ak_tracker_intake
       .lane_req       (lane_req),
       .lane_bias_ready(lane_bias_ready),
       .slot_hold      (slot_hold),
+      .verdict_hold   (verdict_hold),
       .alloc_fire     (alloc_fire),
       .alloc_entry    (offer_entry),
       .alloc_req      (alloc_req),
-      .cam_fire       (cam_fire),
-      .cam_entry      (cam_entry),
-      .cam_req        (cam_req),
+      .intake_fire    (intake_fire),
+      .intake_entry   (intake_entry),
+      .intake_req     (intake_req),
       .stage_valid    (stage_valid),
       .stage_entry    (stage_entry),
       .stage_wait     (stage_wait),
@@ -179,6 +185,24 @@ module ak_tracker_intake
   );
 
   assign unlinked = transparent | stage_wait;
+
+  // INTAKE REGISTER
+  // Requests and released waiters reach the line CAM one cycle after
+  // allocation, so that they link in the cycle the registered bias answer
+  // arrives. Writebacks and internal entries take the same step, which keeps
+  // the CAM in allocation order.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cam_fire <= '0;
+    end else begin
+      cam_fire <= intake_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cam_entry <= intake_entry;
+    cam_req   <= intake_req;
+  end
 
   // LINE CAM
   logic [TRACKERS-1:0][LineAddrWidth-1:0] entry_line;

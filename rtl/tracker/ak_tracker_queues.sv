@@ -79,12 +79,33 @@ module ak_tracker_queues
     end
   end
 
+  // LINK STAGE
+  // The link writes of a cycle are registered and written into the array
+  // one cycle later, which keeps the push compares off the 256-way decode.
+  // A head that advances meanwhile takes its link from the stage.
+  logic [NUM_PUSH-1:0]                 staged_write_q;
+  logic [NUM_PUSH-1:0][EntryWidth-1:0] staged_address_q;
+  logic [NUM_PUSH-1:0][EntryWidth-1:0] staged_link_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged_write_q <= '0;
+    end else begin
+      staged_write_q <= link_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    staged_address_q <= link_address;
+    staged_link_q    <= push_entry;
+  end
+
   // LINK ARRAY
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : g_link
     always_ff @(posedge clk) begin
       for (int port = 0; port < NUM_PUSH; port++) begin
-        if (link_write[port] && link_address[port] == EntryWidth'(entry)) begin
-          link_q[entry] <= push_entry[port];
+        if (staged_write_q[port] && staged_address_q[port] == EntryWidth'(entry)) begin
+          link_q[entry] <= staged_link_q[port];
         end
       end
     end
@@ -97,6 +118,16 @@ module ak_tracker_queues
     logic [EntryWidth-1:0] last_entry;
     logic [CountWidth-1:0] push_count;
     logic [CountWidth-1:0] count_after_push;
+    logic [EntryWidth-1:0] head_link;
+
+    always_comb begin
+      head_link = link_q[IndexWidth'(head_q[queue])];
+      for (int port = 0; port < NUM_PUSH; port++) begin
+        if (staged_write_q[port] && staged_address_q[port] == head_q[queue]) begin
+          head_link = staged_link_q[port];
+        end
+      end
+    end
 
     always_comb begin
       any_push    = 1'b0;
@@ -132,7 +163,7 @@ module ak_tracker_queues
             head_q[queue] <= first_entry;
           end
         end else if (pop_fire[queue]) begin
-          head_q[queue] <= link_q[IndexWidth'(head_q[queue])];
+          head_q[queue] <= head_link;
         end
         if (any_push) begin
           tail_q[queue] <= last_entry;

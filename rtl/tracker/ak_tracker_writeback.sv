@@ -11,7 +11,8 @@ module ak_tracker_writeback
     // ALLOCATION
     input logic       [NumLanes-1:0] alloc_fire,
     input alloc_req_t [NumLanes-1:0] alloc_req,
-    output logic      [NumLanes-1:0] room,       // a writeback may be allocated
+    input alloc_req_t [NumLanes-1:0] compare_req,  // in the line CAM compare
+    output logic      [NumLanes-1:0] room,         // a writeback may be allocated
 
     // LINK STAGE
     input logic [NumLanes-1:0]                 stage_valid,
@@ -21,6 +22,7 @@ module ak_tracker_writeback
     input logic                                first_head,  // lane 0 would head its line
 
     input logic [      NumHosts-1:0][  TRACKERS-1:0] merge_open,
+    input logic [      TRACKERS-1:0]                 merge_taken,    // first place taken
     input logic [      TRACKERS-1:0]                 entry_claimed,
     input alloc_req_t [TRACKERS-1:0]                 entry_req,
     input logic [NumRetirePorts-1:0]                 wake_valid,
@@ -34,12 +36,16 @@ module ak_tracker_writeback
     output logic [NumLanes-1:0]                 solo_valid,
     output logic [NumLanes-1:0][EntryWidth-1:0] solo_entry,
     output logic [NumLanes-1:0]                 merge_valid,
+    output logic [NumLanes-1:0]                 merge_second,
     output logic [NumLanes-1:0][EntryWidth-1:0] merge_target,
     output logic [NumLanes-1:0][EntryWidth-1:0] merge_writer,
 
     // ROUTE STAGE
-    input logic [TRACKERS-1:0] merge_rejected,
-    input logic [TRACKERS-1:0] read_inflight,
+    input logic [TRACKERS-1:0]                merge_rejected,
+    input logic [TRACKERS-1:0]                entry_passed,
+    input logic [TRACKERS-1:0]                entry_refused,
+    input logic [TRACKERS-1:0][NumHosts-1:0]  entry_snoop_hosts,
+    input logic [TRACKERS-1:0]                read_inflight,
     input logic [NumMemChannels-1:0]                 read_pop_valid,
     input logic [NumMemChannels-1:0][EntryWidth-1:0] read_pop_entry,
 
@@ -54,6 +60,7 @@ module ak_tracker_writeback
     output logic [NumLanes-1:0][EntryWidth-1:0] route_target,
     output logic [NumLanes-1:0][EntryWidth-1:0] route_slot,
     output logic [NumLanes-1:0]                 route_merge,
+    output logic [NumLanes-1:0]                 route_second,
     output logic [NumLanes-1:0]                 route_land,
     output logic [NumLanes-1:0]                 route_stale,
     output logic [NumLanes-1:0]                 route_live,
@@ -67,6 +74,7 @@ module ak_tracker_writeback
   typedef struct packed {
     logic [EntryWidth-1:0]    writer;
     logic                     merge;
+    logic                     second;        // the other host holds the first place
     logic [EntryWidth-1:0]    target;
     logic                     target_write;  // the target keeps its own data
     logic                     poison;
@@ -81,12 +89,12 @@ module ak_tracker_writeback
   logic    [NumLanes-1:0][LineAddrWidth-1:0] stage_line_q;
 
   always_ff @(posedge clk) begin
-    first_write_q <= is_write(alloc_req[0].op);
+    first_write_q <= is_write(compare_req[0].op);
     for (int lane = 0; lane < NumLanes; lane++) begin
-      stage_writeback_q[lane] <= alloc_req[lane].op == TrkWrEvict;
-      stage_evict_q[lane]     <= alloc_req[lane].op == TrkEvict;
-      stage_poison_q[lane]    <= alloc_req[lane].poison;
-      stage_line_q[lane]      <= alloc_req[lane].line;
+      stage_writeback_q[lane] <= compare_req[lane].op == TrkWrEvict;
+      stage_evict_q[lane]     <= compare_req[lane].op == TrkEvict;
+      stage_poison_q[lane]    <= compare_req[lane].poison;
+      stage_line_q[lane]      <= compare_req[lane].line;
     end
   end
 
@@ -97,6 +105,7 @@ module ak_tracker_writeback
   // those set their flags only in the next cycle.
   typedef struct packed {
     logic                  merge;
+    logic                  second;
     logic                  transparent;
     logic [EntryWidth-1:0] target;
     logic                  target_write;
@@ -120,11 +129,13 @@ module ak_tracker_writeback
   function automatic decision_t decide(int lane, logic [TRACKERS-1:0] member,
                                        logic [TRACKERS-1:0] open, logic pair_head,
                                        logic [EntryWidth-1:0] pair_entry, logic pair_write,
-                                       logic taken, logic [EntryWidth-1:0] taken_target);
+                                       logic taken, logic taken_second,
+                                       logic [EntryWidth-1:0] taken_target);
     /* verilator lint_on UNUSEDSIGNAL */
     decision_t             decision;
     logic [TRACKERS-1:0]   candidates;
     logic                  found;
+    logic                  second;
     logic [EntryWidth-1:0] target;
     logic                  target_write;
     logic                  result_now;
@@ -138,6 +149,7 @@ module ak_tracker_writeback
         target = target | EntryWidth'(entry);
       end
     end
+    second = (candidates & merge_taken) != '0;
     for (int port = 0; port < NumRetirePorts; port++) begin
       if (!found && wake_valid[port] && member[IndexWidth'(wake_entry[port])] &&
           !entry_claimed[IndexWidth'(wake_entry[port])] &&
@@ -153,7 +165,11 @@ module ak_tracker_writeback
       target_write = pair_write;
     end
     if (taken && target == taken_target) begin
-      found = 1'b0;
+      if (taken_second) begin
+        found = 1'b0;
+      end else begin
+        second = 1'b1;
+      end
     end
 
     // A pass of the target decided in this cycle keeps the merge only if
@@ -168,8 +184,10 @@ module ak_tracker_writeback
       end
     end
 
+    // A second place waits for the pass at its route, so it is never judged here.
     decision.merge = (lane < HOSTS) && stage_valid[lane] && stage_writeback_q[lane] && found &&
-        (!result_now || result_keeps);
+        (second || !result_now || result_keeps);
+    decision.second = decision.merge && second;
     decision.transparent = decision.merge || ((lane < HOSTS) && stage_valid[lane] &&
         stage_evict_q[lane] && (member != '0 || pair_head || (lane > 0 && stage_pair)));
     decision.target = target;
@@ -183,13 +201,13 @@ module ak_tracker_writeback
   decision_t second;
 
   always_comb begin
-    first = decide(0, stage_member[0], merge_open[0], 1'b0, '0, 1'b0, 1'b0, '0);
+    first = decide(0, stage_member[0], merge_open[0], 1'b0, '0, 1'b0, 1'b0, 1'b0, '0);
   end
 
   always_comb begin
     second = decide(1, stage_member[1], merge_open[1],
                     stage_pair && !first.transparent && first_head, stage_entry[0],
-                    first_write_q, first.merge, first.target);
+                    first_write_q, first.merge, first.second, first.target);
   end
 
   logic [NumLanes-1:0][EntryWidth-1:0] target;
@@ -198,6 +216,7 @@ module ak_tracker_writeback
   always_comb begin
     target_write = {second.target_write, first.target_write};
     merge_valid  = {second.merge, first.merge};
+    merge_second = {second.second, first.second};
     transparent  = {second.transparent, first.transparent};
     target       = {second.target, first.target};
     merge_target = target;
@@ -228,6 +247,7 @@ module ak_tracker_writeback
       push_valid[lane]              = (lane < HOSTS) && stage_valid[lane] && stage_writeback_q[lane];
       push_route[lane].writer       = stage_entry[lane];
       push_route[lane].merge        = merge_valid[lane];
+      push_route[lane].second       = merge_second[lane];
       push_route[lane].target       = target[lane];
       push_route[lane].target_write = target_write[lane];
       push_route[lane].poison       = stage_poison_q[lane];
@@ -289,7 +309,12 @@ module ak_tracker_writeback
   // ROUTE
   // A live snoop of the writer for the line or set passes the check by
   // itself. Otherwise a merge stands only if the target's pass, when it has
-  // come, found the writer exclusive.
+  // come, found the writer exclusive. A merge in the second place without a
+  // live snoop waits for the target's pass and stands only if that pass
+  // snoops the writer, whose answer then comes after this data. It waits no
+  // longer once the target's pass is refused, because the refusal may wait
+  // for a snoop answer of this host that is held behind this writeback. It
+  // then lands at once and is judged at the pass.
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       logic                  quarantined;
@@ -297,6 +322,7 @@ module ak_tracker_writeback
       logic                  rejected;
       logic                  land;
       logic                  slot_free;
+      logic                  decided;
       logic [EntryWidth-1:0] slot_owner;
       slot_owner  = head_route[lane].target;
       quarantined = check_grant[lane] ? wb_check_quarantined : quarantined_q[lane];
@@ -308,6 +334,13 @@ module ak_tracker_writeback
         end
       end
       rejected = rejected && head_route[lane].merge && !live;
+      decided  = 1'b1;
+      if (head_route[lane].second) begin
+        rejected = !live && entry_passed[IndexWidth'(slot_owner)] &&
+            !entry_snoop_hosts[IndexWidth'(slot_owner)][lane];
+        decided  = live || entry_passed[IndexWidth'(slot_owner)] ||
+            entry_refused[IndexWidth'(slot_owner)];
+      end
       land = head_route[lane].merge && !head_route[lane].target_write && !quarantined && !rejected;
       slot_free = !read_inflight[IndexWidth'(slot_owner)];
       for (int channel = 0; channel < NumMemChannels; channel++) begin
@@ -317,12 +350,13 @@ module ak_tracker_writeback
       end
 
       head_pop[lane]     = head_valid[lane] && (checked_q[lane] || check_grant[lane]) &&
-          (!land || slot_free);
+          decided && (!land || slot_free);
       route_valid[lane]  = head_pop[lane];
       route_writer[lane] = head_route[lane].writer;
       route_target[lane] = slot_owner;
       route_slot[lane]   = land ? slot_owner : head_route[lane].writer;
-      route_merge[lane]  = head_route[lane].merge;
+      route_merge[lane]  = head_route[lane].merge && (!head_route[lane].second || land);
+      route_second[lane] = head_route[lane].second;
       route_land[lane]   = land;
       route_stale[lane]  = quarantined || rejected;
       route_live[lane]   = live && !quarantined;

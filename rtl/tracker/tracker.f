@@ -3,6 +3,7 @@ rtl/tracker/ak_tracker_free_list.sv
 rtl/tracker/ak_tracker_alloc.sv
 rtl/tracker/ak_tracker_cam.sv
 rtl/tracker/ak_tracker_entries.sv
+rtl/tracker/ak_tracker_merge_stage.sv
 rtl/tracker/ak_tracker_coherence.sv
 rtl/tracker/ak_tracker_writeback.sv
 rtl/tracker/ak_tracker_pass.sv

@@ -1,0 +1,315 @@
+// Registered merge, route, verdict and fill stages of the tracker's writeback
+// merges, with the merge verdicts of the pass results.
+module ak_tracker_merge_stage
+  import ak_pkg::*, ak_tracker_pkg::*;
+#(
+    parameter  int unsigned TRACKERS  = 256,
+    localparam int unsigned HostWidth = $clog2(NumHosts)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // PASS RESULTS
+    input logic           [FilterResultPorts-1:0] result_done,  // PassDone or PassLockedWb
+    input logic           [FilterResultPorts-1:0] result_stale, // own WR_EVICT not exclusive
+    input filter_result_t [FilterResultPorts-1:0] result,
+
+    // WRITEBACK MERGES
+    input logic [NumLanes-1:0]                 merge_valid,  // link stage decision
+    input logic [NumLanes-1:0]                 merge_second, // takes the other host's place
+    input logic [NumLanes-1:0][EntryWidth-1:0] merge_target,
+    input logic [NumLanes-1:0][EntryWidth-1:0] merge_writer,
+
+    input logic [NumLanes-1:0]                 route_valid,  // writeback routed
+    input logic [NumLanes-1:0][EntryWidth-1:0] route_writer,
+    input logic [NumLanes-1:0][EntryWidth-1:0] route_target,
+    input logic [NumLanes-1:0]                 route_merge,
+    input logic [NumLanes-1:0]                 route_second,
+    input logic [NumLanes-1:0]                 route_land,
+    input logic [NumLanes-1:0]                 route_stale,
+    input logic [NumLanes-1:0]                 route_live,    // a snoop of the writer was live
+    input logic [NumLanes-1:0]                 route_poison,
+
+    input logic [NumLanes-1:0]                 fill_valid,
+    input logic [NumLanes-1:0][EntryWidth-1:0] fill_entry,
+
+    // ENTRY FLAGS
+    input logic [TRACKERS-1:0]                           passed,
+    input logic [TRACKERS-1:0]                           merge_taken_q,
+    input logic [TRACKERS-1:0][HostWidth-1:0]            merge_host,
+    input logic [TRACKERS-1:0][EntryWidth-1:0]           merged_writer,
+    input logic [TRACKERS-1:0][EntryWidth-1:0]           merge_second_writer,
+    input logic [TRACKERS-1:0]                           merge_second_landed,
+    input logic [TRACKERS-1:0]                           merge_second_early,
+    input logic [TRACKERS-1:0]                           merge_routed,
+    input logic [TRACKERS-1:0]                           merge_bad,
+    input logic [TRACKERS-1:0]                           merge_confirmed,
+    input logic [TRACKERS-1:0]                           check_live_q,
+    input logic [TRACKERS-1:0][1:0]                      merge_pending,
+    input logic [TRACKERS-1:0]                           merged,
+    input logic [TRACKERS-1:0][EntryWidth-1:0]           merged_into,
+
+    // STAGES
+    output logic [NumLanes-1:0]                 merge_staged_q,
+    output logic [NumLanes-1:0]                 merge_second_q,
+    output logic [NumLanes-1:0][EntryWidth-1:0] merge_target_q,
+    output logic [NumLanes-1:0][EntryWidth-1:0] merge_writer_q,
+
+    output logic [NumLanes-1:0]                 route_staged_q,
+    output logic [NumLanes-1:0][EntryWidth-1:0] route_writer_q,
+    output logic [NumLanes-1:0][EntryWidth-1:0] route_target_q,
+    output logic [NumLanes-1:0]                 route_merge_q,
+    output logic [NumLanes-1:0]                 route_second_q,
+    output logic [NumLanes-1:0]                 route_land_q,
+    output logic [NumLanes-1:0]                 route_stale_q,
+    output logic [NumLanes-1:0]                 route_live_q,
+    output logic [NumLanes-1:0]                 route_poison_q,
+
+    output logic [FilterResultPorts-1:0]                 reject_staged_q,
+    output logic [FilterResultPorts-1:0]                 verdict_staged_q,
+    output logic [FilterResultPorts-1:0]                 doubt_staged_q,
+    output logic [FilterResultPorts-1:0][EntryWidth-1:0] verdict_entry_q,
+
+    output logic [NumLanes-1:0]                 fill_merged_q,
+    output logic [NumLanes-1:0][EntryWidth-1:0] fill_target_q,
+
+    // PER-PORT ANSWERS
+    output logic [FilterResultPorts-1:0]                 result_reject,  // routed merge dropped now
+    output logic [FilterResultPorts-1:0]                 result_verdict, // merge not yet routed fails
+    output logic [FilterResultPorts-1:0]                 result_own_stale,
+    output logic [FilterResultPorts-1:0]                 stale_log_valid,
+    output logic [FilterResultPorts-1:0][EntryWidth-1:0] stale_log_entry,
+    output logic [NumMergePorts-1:0]                     merge_done_valid,
+    output logic [NumMergePorts-1:0][EntryWidth-1:0]     merge_done_entry
+);
+
+  localparam int unsigned IndexWidth = $clog2(TRACKERS);
+
+  logic [FilterResultPorts-1:0]        result_doubt;  // the early second place was not snooped
+  logic [NumLanes-1:0]                 fill_merged;
+  logic [NumLanes-1:0][EntryWidth-1:0] fill_target;
+  logic [NumLanes-1:0]                 fill_last;
+  logic [NumMergePorts-1:0]            merge_done_q;
+
+  // STALE WRITEBACKS
+  // A writeback passes when its host held a live snoop for the line or set
+  // at its check, or else was the exclusive holder at the pass that decides.
+  // For a merge that is the target's pass, which also drops a merge into a
+  // locked-set pass because that pass reports no holder. A merge routed
+  // before that pass is dropped here, one not yet routed at its route.
+  // A second place that landed early, after a refusal, is judged here too.
+  // If its host gets no snoop it was stale, and when the first place's host
+  // is the exclusive holder that host's data may be lost, so the line is
+  // poisoned.
+  always_comb begin
+    for (int port = 0; port < FilterResultPorts; port++) begin
+      logic [IndexWidth-1:0] target;
+      logic                  taken;
+      logic [ HostWidth-1:0] host;
+      logic [ HostWidth-1:0] other;
+      logic [EntryWidth-1:0] writer;
+      logic [EntryWidth-1:0] second_writer;
+      logic                  routed;
+      logic                  bad;
+      logic                  confirmed;
+      logic                  landed;
+      logic                  early;
+      logic                  live;
+      logic                  exclusive;
+      logic                  failed;
+      logic                  first_stale;
+      target        = IndexWidth'(result[port].entry);
+      taken         = merge_taken_q[target];
+      host          = merge_host[target];
+      writer        = merged_writer[target];
+      second_writer = merge_second_writer[target];
+      routed        = merge_routed[target];
+      bad           = merge_bad[target];
+      confirmed     = merge_confirmed[target];
+      landed        = merge_second_landed[target];
+      early         = merge_second_early[target];
+      live          = check_live_q[target];
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (merge_staged_q[lane] && merge_target_q[lane] == result[port].entry) begin
+          if (merge_second_q[lane]) begin
+            second_writer = merge_writer_q[lane];
+          end else begin
+            taken  = 1'b1;
+            host   = HostWidth'(lane);
+            writer = merge_writer_q[lane];
+          end
+        end
+        if (route_staged_q[lane] && route_merge_q[lane] &&
+            route_target_q[lane] == result[port].entry) begin
+          if (!route_second_q[lane]) begin
+            routed    = 1'b1;
+            bad       = route_stale_q[lane];
+            confirmed = route_live_q[lane];
+          end else if (route_land_q[lane]) begin
+            landed = 1'b1;
+            early  = !route_live_q[lane] && !passed[target];
+          end
+        end
+        if (route_staged_q[lane] && route_writer_q[lane] == result[port].entry) begin
+          live = route_live_q[lane];
+        end
+      end
+      other = host ^ HostWidth'(1);
+      exclusive = result[port].status == PassDone && result[port].snoop_excl[host];
+      failed = result_done[port] && taken && !exclusive;
+      first_stale = failed && routed && !confirmed && !bad;
+      result_doubt[port] = result_done[port] && early &&
+          !(result[port].status == PassDone && result[port].snoop_hosts[other]);
+      stale_log_valid[port] = first_stale || result_doubt[port];
+      stale_log_entry[port] = first_stale ? writer : second_writer;
+      result_reject[port] = (first_stale && !landed) || (result_doubt[port] && !exclusive);
+      result_verdict[port] = failed && !routed;
+      result_own_stale[port] = result_stale[port] && !live;
+    end
+  end
+
+  // MERGE STAGE
+  // A merge decision of the link stage comes from a select over every entry,
+  // so it is registered before the per-entry writes. Until it is applied the
+  // staged merge is forwarded to every reader of the merge flags.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_staged_q <= '0;
+    end else begin
+      merge_staged_q <= merge_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    merge_second_q <= merge_second;
+    merge_target_q <= merge_target;
+    merge_writer_q <= merge_writer;
+  end
+
+  // VERDICT STAGE
+  // The verdicts read the target's merge flags over every entry, so they are
+  // registered before the per-entry writes too, and forwarded like a route.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reject_staged_q  <= '0;
+      verdict_staged_q <= '0;
+      doubt_staged_q   <= '0;
+    end else begin
+      reject_staged_q  <= result_reject;
+      verdict_staged_q <= result_verdict;
+      doubt_staged_q   <= result_doubt & ~result_reject;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < FilterResultPorts; port++) begin
+      verdict_entry_q[port] <= result[port].entry;
+    end
+  end
+
+  // ROUTE STAGE
+  // A route leaves its queue after reads of the target's flags over every
+  // entry, so it is registered before the per-entry writes as well. The
+  // dirty, poison and stale outputs show a staged route at once.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      route_staged_q <= '0;
+    end else begin
+      route_staged_q <= route_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    route_writer_q <= route_writer;
+    route_target_q <= route_target;
+    route_merge_q  <= route_merge;
+    route_second_q <= route_second;
+    route_land_q   <= route_land;
+    route_stale_q  <= route_stale;
+    route_live_q   <= route_live;
+    route_poison_q <= route_poison;
+  end
+
+  // FILL STAGE
+  // The writer's fill means its data is in the target slot. The writer's
+  // target comes from a select over every entry, so the fill is registered
+  // before the target counts it, in step with the staged merges.
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      logic staged;
+      staged            = 1'b0;
+      fill_target[lane] = merged_into[IndexWidth'(fill_entry[lane])];
+      for (int port = 0; port < NumLanes; port++) begin
+        if (merge_staged_q[port] && merge_writer_q[port] == fill_entry[lane]) begin
+          staged            = 1'b1;
+          fill_target[lane] = merge_target_q[port];
+        end
+      end
+      fill_merged[lane] = fill_valid[lane] && (merged[IndexWidth'(fill_entry[lane])] || staged);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_merged_q <= '0;
+    end else begin
+      fill_merged_q <= fill_merged;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fill_target_q <= fill_target;
+  end
+
+  // MERGE DONE
+  // The target is told once, at the fill of the last writer merged into it
+  // so far, and on one lane only when both fill in the same cycle. A merge
+  // staged when the answer leaves holds it back for the next writer's fill.
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      logic [1:0] fills;
+      logic       later;
+      logic       merging;
+      fills   = '0;
+      later   = 1'b0;
+      merging = 1'b0;
+      for (int other = 0; other < NumLanes; other++) begin
+        if (fill_merged_q[other] && fill_target_q[other] == fill_target_q[lane]) begin
+          fills = fills + 2'd1;
+          if (other > lane) begin
+            later = 1'b1;
+          end
+        end
+        if (merge_staged_q[other] && merge_target_q[other] == fill_target_q[lane]) begin
+          merging = 1'b1;
+        end
+      end
+      fill_last[lane] = fill_merged_q[lane] && !later && !merging &&
+          merge_pending[IndexWidth'(fill_target_q[lane])] == fills;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_done_q <= '0;
+    end else begin
+      merge_done_q <= fill_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    merge_done_entry <= fill_target_q;
+  end
+
+  always_comb begin
+    for (int port = 0; port < NumMergePorts; port++) begin
+      merge_done_valid[port] = merge_done_q[port];
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (merge_staged_q[lane] && merge_target_q[lane] == merge_done_entry[port]) begin
+          merge_done_valid[port] = 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
