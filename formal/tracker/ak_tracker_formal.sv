@@ -41,7 +41,41 @@ module ak_tracker_formal
 
     // RESPONSES AND LOG
     input logic [NumLanes-1:0] response_ready,
-    input logic                elog_ready
+    input logic                elog_ready,
+
+    // SNOOP FILTER
+    input logic [      FilterBanks-1:0]                 pass_ready,
+    input logic [FilterResultPorts-1:0]                 result_valid,
+    input logic [FilterResultPorts-1:0][IndexWidth-1:0] result_entry,
+    input logic [FilterResultPorts-1:0][           1:0] result_status,  // done, full, locked, set error
+    input logic [FilterResultPorts-1:0][  NumHosts-1:0] result_snoop_hosts,
+    input logic [FilterResultPorts-1:0][  NumHosts-1:0] result_snoop_excl,
+    input logic [FilterResultPorts-1:0]                 result_holds_way,
+    input logic [FilterResultPorts-1:0]                 result_set,
+    input logic [FilterResultPorts-1:0]                 result_way,
+
+    // BACK-INVALIDATE ENGINE
+    input logic                  snoop_ready,
+    input logic                  snoop_done_valid,
+    input logic [IndexWidth-1:0] snoop_done_entry,
+    input logic                  snoop_done_dirty,
+    input logic                  snoop_done_poison,
+    input logic                  snoop_done_timed_out,
+    input logic                  land_valid,
+    input logic [IndexWidth-1:0] land_entry,
+
+    // BIAS UNIT
+    input logic         [       NumLanes-1:0]                    bias_lookup_ready,
+    input logic         [       NumLanes-1:0]                    bias_cacheable_ready,
+    input bias_lookup_e [       NumLanes-1:0]                    bias_result,
+    input logic         [       NumLanes-1:0][BiasFillWidth-1:0] bias_result_fill,
+    input logic         [       NumLanes-1:0][BiasLockWidth-1:0] bias_result_lock,
+    input logic         [BiasFillBuffers-1:0]                    bias_fill_release,
+    input logic         [      BiasLocks-1:0]                    bias_lock_release,
+    input bias_lookup_e                                          bias_verdict,
+    input logic         [  BiasLockWidth-1:0]                    bias_verdict_lock,
+    input logic                                                  bias_drain_valid,
+    input logic                                                  bias_drain_page
 );
 
   // INTERFACES
@@ -134,78 +168,204 @@ module ak_tracker_formal
   assign amo.done.wrote    = amo_done_wrote;
   assign amo.done.poison   = amo_done_poison;
 
-  // FILTER AND SNOOP ENGINE
-  // The filter takes every pass at once and finds no holder one cycle
-  // later, as for a line no host caches. The tracker issues at most two
-  // passes a cycle, which matches the two result ports, and no snoop.
-  logic [FilterResultPorts-1:0]                 answer_valid_q;
-  logic [FilterResultPorts-1:0][EntryWidth-1:0] answer_entry_q;
+  // SNOOP FILTER
+  // Results come for passes taken in an earlier cycle, in any order, at most
+  // two a cycle. For the uncached operations of the harness the grant is
+  // always GrantI. A refused pass names no holder.
+  ak_bias_if bias ();
+  ak_bias_flip_if bias_flip ();
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      answer_valid_q <= '0;
-    end else begin
-      answer_valid_q[0] <= filter.pass_valid != '0;
-      answer_valid_q[1] <= (filter.pass_valid & (filter.pass_valid - 1'b1)) != '0;
+  logic [TRACKERS-1:0] pass_out_q;
+  logic [TRACKERS-1:0] pass_taken;
+  logic [TRACKERS-1:0] result_taken;
+  logic                pass_single_ok;
+  logic                env_result_ok;
+  logic                filter_fair;
+
+  always_comb begin
+    pass_taken     = '0;
+    result_taken   = '0;
+    pass_single_ok = 1'b1;
+    for (int bank = 0; bank < FilterBanks; bank++) begin
+      if (filter.pass_valid[bank] && filter.pass_ready[bank]) begin
+        if (IndexWidth'(filter.pass[bank].entry) >= TRACKERS || pass_out_q[IndexWidth'(filter.pass[bank].entry)] ||
+            pass_taken[IndexWidth'(filter.pass[bank].entry)]) begin
+          pass_single_ok = 1'b0;
+        end
+        pass_taken[IndexWidth'(filter.pass[bank].entry)] = 1'b1;
+      end
     end
+    env_result_ok = !(&result_valid && result_entry[0] == result_entry[1]);
+    for (int port = 0; port < FilterResultPorts; port++) begin
+      if (result_valid[port]) begin
+        result_taken[result_entry[port]] = 1'b1;
+        env_result_ok = env_result_ok && pass_out_q[result_entry[port]] &&
+            (result_snoop_excl[port] & ~result_snoop_hosts[port]) == '0 &&
+            result_snoop_excl[port] != 2'b11 &&
+            (result_status[port] == 2'd0 || (result_snoop_hosts[port] == '0 && !result_holds_way[port]));
+      end
+    end
+    filter_fair = (&pass_ready) &&
+        ($countones(result_valid) == ($countones(pass_out_q) > 1 ? 2 : $countones(pass_out_q))) &&
+        (!result_valid[0] || result_status[0] == 2'd0) && (!result_valid[1] || result_status[1] == 2'd0);
   end
 
   always_ff @(posedge clk) begin
-    logic first;
-    first = 1'b1;
-    for (int bank = 0; bank < FilterBanks; bank++) begin
-      if (filter.pass_valid[bank]) begin
-        if (first) begin
-          answer_entry_q[0] <= filter.pass[bank].entry;
-        end else begin
-          answer_entry_q[1] <= filter.pass[bank].entry;
-        end
-        first = 1'b0;
-      end
+    if (!rst_n) begin
+      pass_out_q <= '0;
+    end else begin
+      pass_out_q <= (pass_out_q & ~result_taken) | pass_taken;
     end
   end
 
   always_comb begin
-    filter.pass_ready       = '1;
+    filter.pass_ready       = pass_ready;
     filter.busy_query_valid = '0;
     filter.busy_query_set   = '0;
     filter.init_done        = 1'b1;
     for (int port = 0; port < FilterResultPorts; port++) begin
-      filter.result_valid[port]        = answer_valid_q[port];
-      filter.result[port]              = '0;
-      filter.result[port].entry        = answer_entry_q[port];
-      filter.result[port].status       = PassDone;
-      filter.result[port].grant        = GrantI;
+      filter.result_valid[port]       = result_valid[port];
+      filter.result[port]             = '0;
+      filter.result[port].entry       = EntryWidth'(result_entry[port]);
+      filter.result[port].snoop_hosts = result_snoop_hosts[port];
+      filter.result[port].snoop_excl  = result_snoop_excl[port];
+      filter.result[port].grant       = GrantI;
+      filter.result[port].holds_way   = result_holds_way[port];
+      filter.result[port].set         = FilterSetWidthMax'(result_set[port]);
+      filter.result[port].way         = FilterWayWidth'(result_way[port]);
+      case (result_status[port])
+        2'd1: filter.result[port].status = PassFull;
+        2'd2: filter.result[port].status = PassLocked;
+        2'd3: filter.result[port].status = PassSetErr;
+        default: filter.result[port].status = PassDone;
+      endcase
     end
   end
 
-  // Every page host-biased and no flip, so no waiter list is ever used
-  ak_bias_if bias ();
-  ak_bias_flip_if bias_flip ();
-
-  assign bias.lookup_ready          = '1;
-  assign bias.cacheable_ready       = '1;
-  assign bias.result                = {NumLanes{BiasHost}};
-  assign bias.result_fill           = '0;
-  assign bias.result_lock           = '0;
-  assign bias.fill_release          = '0;
-  assign bias.lock_release          = '0;
-  assign bias.verdict               = BiasHost;
-  assign bias.verdict_lock          = '0;
-  assign bias.drain_valid           = 1'b0;
-  assign bias.drain_page            = '0;
-  assign bias_flip.probe_valid      = 1'b0;
-  assign bias_flip.probe_line       = '0;
-  assign bias_flip.inv_valid        = 1'b0;
-  assign bias_flip.inv_line         = '0;
-
-  assign snoop.req_ready            = 1'b1;
-  assign snoop.done_valid           = 1'b0;
-  assign snoop.done                 = '0;
-  assign snoop.land_valid           = 1'b0;
-  assign snoop.land_entry           = '0;
+  // BACK-INVALIDATE ENGINE
+  // The landing and done rules are in the shadow. No writeback is sent, so
+  // the writeback check answers nothing.
+  assign snoop.req_ready            = snoop_ready;
+  assign snoop.done_valid           = snoop_done_valid;
+  assign snoop.done.entry           = EntryWidth'(snoop_done_entry);
+  assign snoop.done.dirty           = snoop_done_dirty;
+  assign snoop.done.poison          = snoop_done_poison;
+  assign snoop.done.timed_out       = snoop_done_timed_out;
+  assign snoop.land_valid           = land_valid;
+  assign snoop.land_entry           = EntryWidth'(land_entry);
   assign snoop.wb_check_live        = 1'b0;
   assign snoop.wb_check_quarantined = 1'b0;
+
+  // BIAS UNIT
+  // Lookup results, releases and verdicts are free. A drain request is held
+  // until it is taken. Flip probes and recalls are never sent.
+  logic drain_held_q;
+  logic bias_fair;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_held_q <= 1'b0;
+    end else begin
+      drain_held_q <= bias.drain_valid && !bias.drain_ready;
+    end
+  end
+
+  assign bias.lookup_ready     = bias_lookup_ready;
+  assign bias.cacheable_ready  = bias_cacheable_ready;
+  assign bias.result           = bias_result;
+  assign bias.result_fill      = bias_result_fill;
+  assign bias.result_lock      = bias_result_lock;
+  assign bias.fill_release     = bias_fill_release;
+  assign bias.lock_release     = bias_lock_release;
+  assign bias.verdict          = bias_verdict;
+  assign bias.verdict_lock     = bias_verdict_lock;
+  assign bias.drain_valid      = bias_drain_valid;
+  assign bias.drain_page       = PageAddrWidth'(bias_drain_page);
+  assign bias_flip.probe_valid = 1'b0;
+  assign bias_flip.probe_line  = '0;
+  assign bias_flip.inv_valid   = 1'b0;
+  assign bias_flip.inv_line    = '0;
+
+  logic bias_drain_page_q;
+
+  always_ff @(posedge clk) begin
+    bias_drain_page_q <= bias_drain_page;
+  end
+
+  // BIAS WAITERS
+  // Both lines of the harness are on one page. While some request of the
+  // page waits in a list, a new lookup of the page joins that list, as the
+  // bias unit keeps a page's waiters in one fill buffer or one lock. A
+  // verdict either links the head or leaves it in its own list.
+  // The answer to a lookup is decided in the cycle after the lookup and
+  // comes from the unit's answer register one cycle later, so the rules
+  // below apply to the result two cycles after the lookup.
+  logic [NumLanes-1:0]      lookup_answer_q;
+  logic [NumLanes-1:0]      lookup_q;
+  logic [TRACKERS:0]        waiters_q;
+  logic                     list_on_lock_q;
+  logic [BiasFillWidth-1:0] list_id_q;
+  logic                     resolve_q;
+  logic [NumLanes-1:0]      result_waits;
+  logic [NumLanes-1:0]      result_in_list;
+  logic                     verdict_links;
+  logic                     env_bias_ok;
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      result_waits[lane] = lookup_q[lane] && bias_result[lane] inside {BiasMiss, BiasLocked};
+      result_in_list[lane] = bias_result[lane] == BiasMiss ?
+          (!list_on_lock_q && bias_result_fill[lane] == list_id_q) :
+          (list_on_lock_q && BiasFillWidth'(bias_result_lock[lane]) == list_id_q);
+    end
+    verdict_links = resolve_q && bias_verdict inside {BiasHost, BiasDevice};
+    env_bias_ok = 1'b1;
+    if (lookup_q[0] && waiters_q != '0 && !(result_waits[0] && result_in_list[0])) begin
+      env_bias_ok = 1'b0;
+    end
+    if (lookup_q[1] && (waiters_q != '0 || result_waits[0]) && !(result_waits[1] &&
+        (waiters_q != '0 ? result_in_list[1] : (bias_result[1] == bias_result[0] &&
+         bias_result_fill[1] == bias_result_fill[0] && bias_result_lock[1] == bias_result_lock[0])))) begin
+      env_bias_ok = 1'b0;
+    end
+    if (resolve_q && !verdict_links && !(bias_verdict == (list_on_lock_q ? BiasLocked : BiasMiss) &&
+        (!list_on_lock_q || BiasFillWidth'(bias_verdict_lock) == list_id_q))) begin
+      env_bias_ok = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookup_answer_q <= '0;
+      lookup_q       <= '0;
+      waiters_q      <= '0;
+      list_on_lock_q <= 1'b0;
+      list_id_q      <= '0;
+      resolve_q      <= 1'b0;
+    end else begin
+      lookup_answer_q <= bias.lookup_valid & bias.lookup_ready;
+      lookup_q  <= lookup_answer_q;
+      resolve_q <= bias.resolve_valid;
+      waiters_q <= waiters_q + (TRACKERS + 1)'(result_waits[0]) + (TRACKERS + 1)'(result_waits[1]) -
+          (TRACKERS + 1)'(verdict_links);
+      if (waiters_q == '0) begin
+        for (int lane = NumLanes - 1; lane >= 0; lane--) begin
+          if (result_waits[lane]) begin
+            list_on_lock_q <= bias_result[lane] == BiasLocked;
+            list_id_q      <= bias_result[lane] == BiasLocked ?
+                BiasFillWidth'(bias_result_lock[lane]) : bias_result_fill[lane];
+          end
+        end
+      end
+    end
+  end
+
+  logic env_drain_ok;
+
+  assign env_drain_ok = !drain_held_q || (bias_drain_valid && bias_drain_page == bias_drain_page_q);
+  assign bias_fair = (&bias_lookup_ready) && (&bias_cacheable_ready) &&
+      bias_result == {NumLanes{BiasHost}} && (&bias_fill_release) && (&bias_lock_release) &&
+      bias_verdict == BiasHost && bias_drain_valid == drain_held_q;
 
   assign rsp0.ready        = response_ready[0];
   assign rsp1.ready        = response_ready[1];
@@ -247,6 +407,11 @@ module ak_tracker_formal
   logic [NumMemChannels-1:0] env_read_done_ok;
   logic [NumMemChannels-1:0] env_write_done_ok;
   logic                      env_amo_done_ok;
+  logic                      env_snoop_done_ok;
+  logic                      env_land_ok;
+  logic                      snoop_request_ok;
+  logic [NumMemChannels-1:0] write_while_held_ok;
+  logic                      cover_dirty_write;
   logic                      fair_quiet;
   logic [      NumLanes-1:0] response_ok;
   logic                      amo_issue_ok;
@@ -301,12 +466,25 @@ module ak_tracker_formal
       .response_valid         ({rsp1.valid, rsp0.valid}),
       .response_ready         ({rsp1.ready, rsp0.ready}),
       .response               ({rsp1.rsp, rsp0.rsp}),
+      .snoop_valid            (snoop.req_valid),
+      .snoop_ready            (snoop.req_ready),
+      .snoop_req              (snoop.req),
+      .snoop_done_valid       (snoop.done_valid),
+      .snoop_done             (snoop.done),
+      .land_valid             (snoop.land_valid),
+      .land_ready             (snoop.land_ready),
+      .land_entry             (snoop.land_entry),
       .idle                   (idle),
       .env_alloc_ok           (env_alloc_ok),
       .env_fill_ok            (env_fill_ok),
       .env_read_done_ok       (env_read_done_ok),
       .env_write_done_ok      (env_write_done_ok),
       .env_amo_done_ok        (env_amo_done_ok),
+      .env_snoop_done_ok      (env_snoop_done_ok),
+      .env_land_ok            (env_land_ok),
+      .snoop_request_ok       (snoop_request_ok),
+      .write_while_held_ok    (write_while_held_ok),
+      .cover_dirty_write      (cover_dirty_write),
       .fair_quiet             (fair_quiet),
       .response_ok            (response_ok),
       .amo_issue_ok           (amo_issue_ok),
@@ -352,6 +530,11 @@ module ak_tracker_formal
       assume (env_write_done_ok[0]);
       assume (env_write_done_ok[1]);
       assume (env_amo_done_ok);
+      assume (env_snoop_done_ok);
+      assume (env_land_ok);
+      assume (env_result_ok);
+      assume (env_drain_ok);
+      assume (env_bias_ok);
     end
   end
 
@@ -372,6 +555,8 @@ module ak_tracker_formal
   always_comb begin
     if (!first_q && cycle_q >= 8'(DRAIN_START)) begin
       assume (fair_quiet);
+      assume (filter_fair);
+      assume (bias_fair);
     end
   end
 `endif
@@ -387,12 +572,16 @@ module ak_tracker_formal
       single_read_channel1 : assert (read_command_ok[1]);
       single_write_channel0 : assert (write_command_ok[0]);
       single_write_channel1 : assert (write_command_ok[1]);
+      single_snoop : assert (snoop_request_ok);
+      single_pass : assert (pass_single_ok);
 `endif
 `ifdef AK_CHECK_ORDER
       same_line_issue_order : assert (issue_order_ok);
       read_after_write : assert (read_after_write_ok);
       same_line_write_order : assert (write_order_ok);
       same_line_atomic_order : assert (amo_order_ok);
+      no_write_while_held_channel0 : assert (write_while_held_ok[0]);
+      no_write_while_held_channel1 : assert (write_while_held_ok[1]);
 `endif
 `ifdef AK_CHECK_ENTRIES
       entry_free_lane0 : assert (alloc_ok[0]);
@@ -401,6 +590,10 @@ module ak_tracker_formal
 `endif
 `ifdef AK_CHECK_DRAIN
       drain_to_idle : assert (drain_ok);
+`endif
+`ifdef AK_CHECK_COVER_PATHS
+      reach_dirty_write : cover (cover_dirty_write);
+      reach_bias_link : cover (verdict_links);
 `endif
 `ifdef AK_CHECK_COVER
       reach_full : cover (cover_full);

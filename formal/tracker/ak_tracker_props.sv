@@ -46,6 +46,16 @@ module ak_tracker_props
     input logic [NumLanes-1:0] response_ready,
     input rsp_t [NumLanes-1:0] response,
 
+    // SNOOPS AND DIRTY LANDINGS
+    input logic                  snoop_valid,
+    input logic                  snoop_ready,
+    input snoop_req_t            snoop_req,
+    input logic                  snoop_done_valid,
+    input snoop_done_t           snoop_done,
+    input logic                  land_valid,
+    input logic                  land_ready,
+    input logic [EntryWidth-1:0] land_entry,
+
     input logic idle
 );
 
@@ -67,6 +77,10 @@ module ak_tracker_props
   logic [      NumLanes-1:0] alloc_ok;
   logic                      idle_ok;
   logic [    DrainWidth-1:0] drain_count;
+  logic                      env_snoop_done_ok;
+  logic                      env_land_ok;
+  logic                      snoop_request_ok;
+  logic [NumMemChannels-1:0] write_while_held_ok;
 
   /* verilator lint_off PINCONNECTEMPTY */
   ak_tracker_shadow #(
@@ -104,12 +118,25 @@ module ak_tracker_props
       .response_valid         (response_valid),
       .response_ready         (response_ready),
       .response               (response),
+      .snoop_valid            (snoop_valid),
+      .snoop_ready            (snoop_ready),
+      .snoop_req              (snoop_req),
+      .snoop_done_valid       (snoop_done_valid),
+      .snoop_done             (snoop_done),
+      .land_valid             (land_valid),
+      .land_ready             (land_ready),
+      .land_entry             (land_entry),
       .idle                   (idle),
       .env_alloc_ok           (env_alloc_ok),
       .env_fill_ok            (env_fill_ok),
       .env_read_done_ok       (env_read_done_ok),
       .env_write_done_ok      (env_write_done_ok),
       .env_amo_done_ok        (env_amo_done_ok),
+      .env_snoop_done_ok      (env_snoop_done_ok),
+      .env_land_ok            (env_land_ok),
+      .snoop_request_ok       (snoop_request_ok),
+      .write_while_held_ok    (write_while_held_ok),
+      .cover_dirty_write      (),
       .fair_quiet             (),
       .response_ok            (response_ok),
       .amo_issue_ok           (amo_issue_ok),
@@ -155,6 +182,9 @@ module ak_tracker_props
   atomic_done_in_issue_order :
   assume property (@(posedge clk) disable iff (!rst_n) amo_done_valid |-> env_amo_done_ok);
 
+  snoop_done_and_landing :
+  assume property (@(posedge clk) disable iff (!rst_n) env_snoop_done_ok && env_land_ok);
+
   // SINGLE RESPONSE
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_response
     single_response :
@@ -173,6 +203,14 @@ module ak_tracker_props
     single_write :
     assert property (@(posedge clk) disable iff (!rst_n)
         write_valid[channel] && write_ready[channel] |-> write_command_ok[channel]);
+  end
+
+  single_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_request_ok);
+
+  for (genvar channel = 0; channel < NumMemChannels; channel++) begin : g_held
+    no_write_while_held :
+    assert property (@(posedge clk) disable iff (!rst_n) write_while_held_ok[channel]);
   end
 
   // SAME-LINE ORDER

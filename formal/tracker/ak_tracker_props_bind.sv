@@ -33,5 +33,13 @@ bind ak_tracker ak_tracker_props #(
     .response_valid  ({rsp1.valid, rsp0.valid}),
     .response_ready  ({rsp1.ready, rsp0.ready}),
     .response        ({rsp1.rsp, rsp0.rsp}),
+    .snoop_valid     (snoop.req_valid),
+    .snoop_ready     (snoop.req_ready),
+    .snoop_req       (snoop.req),
+    .snoop_done_valid(snoop.done_valid),
+    .snoop_done      (snoop.done),
+    .land_valid      (snoop.land_valid),
+    .land_ready      (snoop.land_ready),
+    .land_entry      (snoop.land_entry),
     .idle            (idle)
 );

@@ -48,6 +48,16 @@ module ak_tracker_shadow
     input logic [NumLanes-1:0] response_ready,
     input rsp_t [NumLanes-1:0] response,
 
+    // SNOOPS AND DIRTY LANDINGS
+    input logic                  snoop_valid,
+    input logic                  snoop_ready,
+    input snoop_req_t            snoop_req,
+    input logic                  snoop_done_valid,
+    input snoop_done_t           snoop_done,
+    input logic                  land_valid,
+    input logic                  land_ready,
+    input logic [EntryWidth-1:0] land_entry,
+
     input logic idle,
 
     // ENVIRONMENT CONTRACTS
@@ -56,6 +66,8 @@ module ak_tracker_shadow
     output logic [NumMemChannels-1:0] env_read_done_ok,
     output logic [NumMemChannels-1:0] env_write_done_ok,
     output logic                      env_amo_done_ok,
+    output logic                      env_snoop_done_ok,
+    output logic                      env_land_ok,
     output logic                      fair_quiet,         // nothing new and nothing held back
 
     // SINGLE RESPONSE
@@ -63,6 +75,8 @@ module ak_tracker_shadow
     output logic                      amo_issue_ok,
     output logic [NumMemChannels-1:0] read_command_ok,
     output logic [NumMemChannels-1:0] write_command_ok,
+    output logic                      snoop_request_ok,
+    output logic [NumMemChannels-1:0] write_while_held_ok,  // no write under an exclusive snoop
 
     // SAME-LINE ORDER
     output logic issue_order_ok,
@@ -82,7 +96,8 @@ module ak_tracker_shadow
     output logic cover_forward,
     output logic cover_retire_at_compare,
     output logic cover_retire_at_link,
-    output logic cover_drained
+    output logic cover_drained,
+    output logic cover_dirty_write
 );
 
   typedef logic [TRACKERS-1:0] entry_set_t;
@@ -115,6 +130,14 @@ module ak_tracker_shadow
   entry_set_t done_wrote_q;
   entry_set_t responded_q;
   entry_set_t [TRACKERS-1:0] older_q;  // live same-line entries allocated earlier
+  entry_set_t snoop_out_q;  // snoop accepted, done not back
+  entry_set_t snoop_excl_q;  // that snoop has an exclusive target
+  entry_set_t snoop_land_q;  // that snoop may land a dirty line
+  entry_set_t landed_q;
+  entry_set_t dirty_q;  // landed or timed out: the entry owes a memory write
+  entry_set_t dirty_poison_q;
+  logic land_held_q;
+  logic [EntryWidth-1:0] land_held_entry_q;
   entry_set_t [TRACKERS-1:0] amo_before_q;  // atomics issued earlier, not done
 
   logic [NumLanes-1:0] held_q;
@@ -146,6 +169,11 @@ module ak_tracker_shadow
   logic [IndexWidth-1:0] done_index;
   logic done_in_range;
   logic [NumLanes-1:0] response_fire;
+  logic snoop_fire;
+  logic [IndexWidth-1:0] snoop_index;
+  logic [IndexWidth-1:0] snoop_done_index;
+  logic [IndexWidth-1:0] land_index;
+  logic land_fire;
   logic [NumLanes-1:0][IndexWidth-1:0] response_index;
   logic [NumLanes-1:0] response_in_range;
 
@@ -181,6 +209,11 @@ module ak_tracker_shadow
     amo_in_range  = in_range(amo_issue.entry);
     done_index    = IndexWidth'(amo_done.entry);
     done_in_range = in_range(amo_done.entry);
+    snoop_fire       = snoop_valid && snoop_ready;
+    snoop_index      = IndexWidth'(snoop_req.entry);
+    snoop_done_index = IndexWidth'(snoop_done.entry);
+    land_index       = IndexWidth'(land_entry);
+    land_fire        = land_valid && land_ready;
   end
 
   // EVENTS PER ENTRY
@@ -258,13 +291,18 @@ module ak_tracker_shadow
       logic may_write;
       is_atomic = op_q[entry] == TrkAtomic;
       is_write = op_q[entry] == TrkWr;
-      may_write = is_write ||
+      may_write = is_write || dirty_q[entry] ||
           (is_atomic && !poison_q[entry] && !(done_q[entry] && !done_wrote_q[entry]));
 
-      dies[entry] = live_q[entry] && (
-          (response_hit[entry] && !(is_atomic && !poison_q[entry])) ||
-          (done_hit[entry] && !amo_done.wrote) ||
-          (write_done_hit[entry] && is_atomic));
+      // An entry retires with its last event: response, atomic done or the
+      // write response, whichever it still owes.
+      dies[entry] = live_q[entry] && !snoop_out_q[entry] &&
+          (responded_q[entry] || response_hit[entry] || (is_atomic && !poison_q[entry])) &&
+          (!is_atomic || poison_q[entry] || done_q[entry] || done_hit[entry]) &&
+          (!(is_write || dirty_q[entry] || (is_atomic && !poison_q[entry] &&
+              (done_hit[entry] ? amo_done.wrote : done_wrote_q[entry]))) ||
+           write_acked_q[entry] || write_done_hit[entry]) &&
+          (response_hit[entry] || done_hit[entry] || write_done_hit[entry]);
       started[entry] = read_fired_q[entry] || write_fired_q[entry] || amo_fired_q[entry] ||
           responded_q[entry] || read_hit[entry] || write_hit[entry] || amo_hit[entry] ||
           response_hit[entry];
@@ -334,12 +372,37 @@ module ak_tracker_shadow
       done_q            <= '0;
       done_wrote_q      <= '0;
       responded_q       <= '0;
+      snoop_out_q       <= '0;
+      snoop_excl_q      <= '0;
+      snoop_land_q      <= '0;
+      landed_q          <= '0;
+      dirty_q           <= '0;
+      dirty_poison_q    <= '0;
       for (int entry = 0; entry < TRACKERS; entry++) begin
         line_q[entry]       <= '0;
         older_q[entry]      <= '0;
         amo_before_q[entry] <= '0;
       end
     end else begin
+      if (snoop_fire && in_range(snoop_req.entry)) begin
+        snoop_out_q[snoop_index]  <= 1'b1;
+        snoop_excl_q[snoop_index] <= snoop_req.excl_hosts != '0;
+        snoop_land_q[snoop_index] <= snoop_req.land_dirty;
+      end
+      if (land_fire && in_range(land_entry)) begin
+        landed_q[land_index] <= 1'b1;
+        dirty_q[land_index]  <= 1'b1;
+      end
+      if (snoop_done_valid && in_range(snoop_done.entry)) begin
+        snoop_out_q[snoop_done_index] <= 1'b0;
+        if (snoop_done.timed_out && op_q[snoop_done_index] != TrkWr) begin
+          dirty_q[snoop_done_index]        <= 1'b1;
+          dirty_poison_q[snoop_done_index] <= 1'b1;
+        end else if (snoop_done.dirty) begin
+          dirty_poison_q[snoop_done_index] <= snoop_done.poison;
+        end
+      end
+
       for (int entry = 0; entry < TRACKERS; entry++) begin
         older_q[entry]      <= older_q[entry] & ~dies & ~alloc_hit;
         amo_before_q[entry] <= amo_before_q[entry] & ~done_hit;
@@ -418,6 +481,12 @@ module ak_tracker_shadow
           done_wrote_q[alloc_index[lane]]      <= 1'b0;
           responded_q[alloc_index[lane]]       <= 1'b0;
           older_q[alloc_index[lane]]           <= older_row[lane];
+          snoop_out_q[alloc_index[lane]]       <= 1'b0;
+          snoop_excl_q[alloc_index[lane]]      <= 1'b0;
+          snoop_land_q[alloc_index[lane]]      <= 1'b0;
+          landed_q[alloc_index[lane]]          <= 1'b0;
+          dirty_q[alloc_index[lane]]           <= 1'b0;
+          dirty_poison_q[alloc_index[lane]]    <= 1'b0;
           amo_before_q[alloc_index[lane]]      <= '0;
         end
       end
@@ -429,17 +498,37 @@ module ak_tracker_shadow
     if (!rst_n) begin
       held_q       <= '0;
       held_req_q   <= '0;
+      land_held_q  <= 1'b0;
       alloc_fire_q <= '0;
       alloc_tail_q <= '0;
     end else begin
       held_q       <= alloc_valid & ~alloc_ready;
       held_req_q   <= alloc_req;
+      land_held_q  <= land_valid && !land_ready;
       alloc_fire_q <= alloc_fire;
       alloc_tail_q <= alloc_tail;
     end
   end
 
+  always_ff @(posedge clk) begin
+    land_held_entry_q <= land_entry;
+  end
+
   // ENVIRONMENT CONTRACTS
+  // The engine lands a dirty line only for a snoop that may land, from an
+  // exclusive target, once, and holds the request until it is taken. Its
+  // done reports exactly whether a line landed.
+  always_comb begin
+    env_land_ok = (!land_held_q || (land_valid && land_entry == land_held_entry_q)) &&
+        (!land_valid || (in_range(land_entry) && snoop_out_q[land_index] &&
+         snoop_land_q[land_index] && snoop_excl_q[land_index] && !landed_q[land_index]));
+    env_snoop_done_ok = !snoop_done_valid || (
+        in_range(snoop_done.entry) && snoop_out_q[snoop_done_index] &&
+        !(land_valid && land_entry == snoop_done.entry) &&
+        snoop_done.dirty == landed_q[snoop_done_index] &&
+        (snoop_done.dirty || !snoop_done.poison));
+  end
+
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       alloc_req_t request;
@@ -491,13 +580,18 @@ module ak_tracker_shadow
   logic [NumMemChannels-1:0] read_owed;
   logic [NumMemChannels-1:0] write_owed;
   logic                      amo_owed;
+  logic                      snoop_owed;
 
   always_comb begin
     fill_owed  = '0;
     read_owed  = '0;
     write_owed = '0;
     amo_owed   = 1'b0;
+    snoop_owed = 1'b0;
     for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (snoop_out_q[entry] && !(land_valid && land_index == IndexWidth'(entry))) begin
+        snoop_owed = 1'b1;
+      end
       if (needs_fill[entry]) begin
         fill_owed[lane_q[entry]] = 1'b1;
       end
@@ -514,7 +608,7 @@ module ak_tracker_shadow
     fair_quiet = (alloc_valid == '0) && (&read_ready) && (&write_ready) && amo_ready &&
         (&response_ready) && ((fill_owed & ~fill_valid) == '0) &&
         ((read_owed & ~read_done_valid) == '0) && ((write_owed & ~write_done_valid) == '0) &&
-        (!amo_owed || amo_done_valid);
+        (!amo_owed || amo_done_valid) && snoop_ready && (!snoop_owed || snoop_done_valid);
   end
 
   always_ff @(posedge clk) begin
@@ -548,8 +642,8 @@ module ak_tracker_shadow
       case (op_q[entry])
         TrkRd:
         content_ok = kind == RspDrs && code == ErrNone &&
-            response[lane].poison == read_poison_q[entry] && read_fired_q[entry] &&
-            !read_out_q[entry];
+            response[lane].poison == (dirty_q[entry] ? dirty_poison_q[entry] : read_poison_q[entry]) &&
+            (read_fired_q[entry] || landed_q[entry]) && !read_out_q[entry];
         TrkWr:
         content_ok = (poison_q[entry] ? (kind == RspErr && code == ErrPoison) :
             (kind == RspCmp && code == ErrNone)) && write_acked_q[entry];
@@ -559,6 +653,7 @@ module ak_tracker_shadow
       endcase
       response_ok[lane] = !response_fire[lane] || (
           response_in_range[lane] && live_q[entry] && !responded_q[entry] && content_ok &&
+          !snoop_out_q[entry] &&
           response[lane].state == GrantI &&
           response[lane].tag == tag_q[entry] && response[lane].source == source_q[entry] &&
           ((response[lane].source == SrcHost0) == (lane == 0)));
@@ -570,30 +665,53 @@ module ak_tracker_shadow
     amo_issue_ok = !amo_fire || (
         amo_in_range && live_q[amo_index] && op_q[amo_index] == TrkAtomic &&
         !poison_q[amo_index] && filled_q[amo_index] && !amo_fired_q[amo_index] &&
+        !snoop_out_q[amo_index] &&
         amo_issue.tag == tag_q[amo_index] && amo_issue.source == source_q[amo_index] &&
         amo_issue.line == line_q[amo_index] && amo_issue.offset == offset_q[amo_index] &&
         amo_issue.op == amo_op_q[amo_index] && amo_issue.size == amo_size_q[amo_index] &&
         (amo_issue.forward ? !read_fired_q[amo_index] :
-            (read_fired_q[amo_index] && !read_out_q[amo_index] &&
-             amo_issue.line_poison == read_poison_q[amo_index])));
+            ((read_fired_q[amo_index] || landed_q[amo_index]) && !read_out_q[amo_index] &&
+             amo_issue.line_poison == (dirty_q[amo_index] ? dirty_poison_q[amo_index] :
+                                       read_poison_q[amo_index]))));
 
     for (int channel = 0; channel < NumMemChannels; channel++) begin
       logic [IndexWidth-1:0] entry;
       entry = read_index[channel];
       read_command_ok[channel] = !read_fire[channel] || (
           read_in_range[channel] && live_q[entry] && !read_fired_q[entry] &&
-          !amo_fired_q[entry] && read_line[channel] == line_q[entry] &&
+          !amo_fired_q[entry] && !landed_q[entry] && read_line[channel] == line_q[entry] &&
           channel_of(line_q[entry]) == channel[0] &&
           (op_q[entry] == TrkRd || (op_q[entry] == TrkAtomic && !poison_q[entry])));
 
       entry = write_index[channel];
       write_command_ok[channel] = !write_fire[channel] || (
           write_in_range[channel] && live_q[entry] && !write_fired_q[entry] &&
+          !snoop_out_q[entry] &&
           write_line[channel] == line_q[entry] && channel_of(line_q[entry]) == channel[0] &&
           ((op_q[entry] == TrkWr && filled_q[entry] && write_poison[channel] == poison_q[entry]) ||
            (op_q[entry] == TrkAtomic && done_q[entry] && done_wrote_q[entry] &&
-            !write_poison[channel])));
+            !write_poison[channel]) ||
+           (dirty_q[entry] && write_poison[channel] == dirty_poison_q[entry] &&
+            (op_q[entry] != TrkAtomic || poison_q[entry] || done_q[entry]))));
+
+      // No memory write of a line while a host still holds it exclusive
+      write_while_held_ok[channel] = 1'b1;
+      for (int other = 0; other < TRACKERS; other++) begin
+        if (write_fire[channel] && live_q[other] && snoop_out_q[other] && snoop_excl_q[other] &&
+            line_q[other] == write_line[channel]) begin
+          write_while_held_ok[channel] = 1'b0;
+        end
+      end
     end
+  end
+
+  // SNOOP REQUESTS
+  always_comb begin
+    snoop_request_ok = !snoop_fire || (
+        in_range(snoop_req.entry) && live_q[snoop_index] && !snoop_out_q[snoop_index] &&
+        snoop_req.line == line_q[snoop_index] && snoop_req.hosts != '0 &&
+        (snoop_req.excl_hosts & ~snoop_req.hosts) == '0 &&
+        snoop_req.land_dirty == (op_q[snoop_index] != TrkWr));
   end
 
   // SAME-LINE ORDER
@@ -674,6 +792,13 @@ module ak_tracker_shadow
     cover_retire_at_compare = retire_at_compare_q;
     cover_retire_at_link = (alloc_fire_q != '0) && (alloc_tail_q & dies & response_hit) != '0;
     cover_drained = worked_q && drain_count_q == DrainWidth'(DRAIN_BOUND) && idle;
+    cover_dirty_write = 1'b0;
+    for (int channel = 0; channel < NumMemChannels; channel++) begin
+      if (write_fire[channel] && write_in_range[channel] && landed_q[write_index[channel]] &&
+          op_q[write_index[channel]] == TrkRd) begin
+        cover_dirty_write = 1'b1;
+      end
+    end
   end
 
 endmodule
