@@ -13,6 +13,7 @@ from model import spec
 from model.reference import Request, initial_line
 
 from .env import DcohEnv
+from .memory_agent import one_byte
 from .signals import bit, value_of
 
 # AXI ENCODINGS
@@ -530,7 +531,7 @@ class AccelAgent:
         table_end = table_line + (min(size_mb, TABLE_LIMIT_MB) << 14)
         for channel in self.env.memory:
             # A flip writes its page's byte of the table alone
-            channel.byte_write_allowed = lambda line: table_line <= line < table_end
+            channel.byte_write_allowed = lambda line, strb: one_byte(strb) and table_line <= line < table_end
         await self.env.registers.write(spec.REG_BIAS_BASE, base_mb)
         await self.env.registers.write(spec.REG_BIAS_SIZE, size_mb)
         self.bias_base = base_mb

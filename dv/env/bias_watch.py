@@ -7,6 +7,8 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from model import spec
 from model.bias import PAGES_PER_TABLE_LINE, lines_of_page, page_of_line
 
+from .memory_agent import STRB_ALL, one_byte
+
 # Table placed above every window of the environment
 TABLE_BASE_MB = 0x100
 TABLE_SIZE_MB = 1
@@ -23,13 +25,15 @@ class TableWrite:
     data: int
     poison: bool
     flip: object = None  # the flip it was taken as, or None for a clear write
+    strobe: int = STRB_ALL
 
 
 class BiasWatch:
     """Sits between the memory agents and the environment. Every write to a
     table line is matched to a flip the model allows, or to a clear, and a
     flip to device bias is checked to come after every host let go of the
-    page's lines."""
+    page's lines. A table line whose read failed is to be written back as
+    host bias, and is not to be read again before that write's response."""
 
     def __init__(self, env):
         self.env = env
@@ -40,14 +44,49 @@ class BiasWatch:
         self.flip_writes = 0
         self.internal_entries = []  # log entries of table faults taken from the log
         self.internal_expected = []  # (class, address) of table faults still to be logged
+        self.armed_fills = set()  # table lines whose next read is to fail
+        self.repair_writes = {}  # table line -> cycle of its write back, until its response
+        self._strobes = {}  # table line -> strobe of the write being taken
         self._pass_write = env.on_memory_write
         env.on_memory_write = self.on_memory_write
+        self._pass_response = env.on_memory_write_response
+        env.on_memory_write_response = self.on_memory_write_response
         for channel in env.memory:
             channel.byte_write_allowed = self._byte_write_allowed
+            channel.on_write_strobe = self._on_write_strobe
+            channel.on_read = self._on_read
 
-    def _byte_write_allowed(self, line):
-        """A flip writes its page's byte alone."""
-        return bool(self.bias.size_mb) and self.bias.is_table_line(line)
+    def _byte_write_allowed(self, line, strb):
+        """A flip writes its page's byte alone, and the write back of a failed
+        read leaves out only the bytes of pages that flipped meanwhile."""
+        if not self.bias.size_mb or not self.bias.is_table_line(line):
+            return False
+        return one_byte(strb) or self.bias.repair_strobe_allowed(line, strb)
+
+    def _on_write_strobe(self, line, strb):
+        if self.bias.size_mb and self.bias.is_table_line(line):
+            self._strobes[line] = strb
+
+    # MEMORY READS
+    def _on_read(self, line, cycle, fault):
+        if not self.bias.size_mb or not self.bias.is_table_line(line):
+            return
+        if fault is not None and line in self.armed_fills:
+            self.armed_fills.discard(line)
+            return
+        if line in self.bias.repairs_due:
+            self.env.error(
+                f"cycle {cycle}: table line {line:#x} read again before its write back as host bias"
+            )
+        elif line in self.repair_writes:
+            self.env.error(
+                f"cycle {cycle}: table line {line:#x} read again before the response of its write back "
+                f"as host bias, written at cycle {self.repair_writes[line]}"
+            )
+
+    def on_memory_write_response(self, line):
+        self.repair_writes.pop(line, None)
+        self._pass_response(line)
 
     # MEMORY WRITES
     def on_memory_write(self, line, data, poison):
@@ -55,8 +94,22 @@ class BiasWatch:
             self._pass_write(line, data, poison)
             return
         cycle = self.env.cycle
-        record = TableWrite(cycle, line, data, bool(poison))
+        strobe = self._strobes.pop(line, STRB_ALL)
+        record = TableWrite(cycle, line, data, bool(poison), strobe=strobe)
         self.writes.append(record)
+        if line in self.bias.repairs_due and not one_byte(strobe):
+            # A write of the line that is not a flip's can only be its write back
+            problem = self.bias.repair_problem(line, data, poison, strobe)
+            if problem is not None:
+                # Reported once, and memory taken as written so that later
+                # checks go by what the table holds
+                self.env.error(f"cycle {cycle}: {problem}")
+                self.env.model.write_line(line, data, poison)
+                return
+            self.bias.take_repair(line, data, poison, cycle, strobe)
+            self.repair_writes[line] = cycle
+            self.env.log.debug("cycle %d: table line %#x written back as host bias", cycle, line)
+            return
         if self.clearing and data == 0 and not poison:
             self.clear_writes.append(record)
             return
@@ -171,6 +224,7 @@ class BiasWatch:
         """The next read of the page's table line returns poison, SLVERR or DECERR."""
         line = self.bias.table_line(page)
         self.env.memory[spec.mem_channel(line)].arm_read_fault(line, kind)
+        self.armed_fills.add(line)
         self.bias.read_failed(line)
         self.internal_expected.append((spec.ELOG_BIAS_READ, line << 6))
 
@@ -209,6 +263,12 @@ class BiasWatch:
         await self.take_internal_entries()
         for klass, addr in self.internal_expected:
             self.env.error(f"no error log entry of class {klass} for address {addr:#x}")
+        for line in sorted(self.armed_fills):
+            self.env.error(f"table line {line:#x} armed to fail its next read was never read")
+        for line in sorted(self.bias.repairs_due - self.armed_fills):
+            self.env.error(f"table line {line:#x} whose read failed was not written back as host bias")
+        for line, cycle in sorted(self.repair_writes.items()):
+            self.env.error(f"the write back of table line {line:#x} at cycle {cycle} got no response")
         for flip in self.bias.missing_flips():
             self.env.error(
                 f"{flip.cause.describe()} met device-biased page {flip.page:#x} and no flip to host bias followed"

@@ -22,7 +22,7 @@ from .env import (
     SHARED_WINDOW_MB,
     idle_accelerator,
 )
-from .memory_agent import MemoryChannel, MemoryStore
+from .memory_agent import MemoryChannel, MemoryStore, one_byte
 from .registers import Registers
 from .signals import Port, bit, value_of
 
@@ -722,6 +722,9 @@ class DirectedBench:
 
     async def start(self, **settings):
         self.launch()
+        await self.start_up(**settings)
+
+    async def start_up(self, **settings):
         if self.commit_monitor.handle is None:
             self.error(f"commit monitor {self.commit_monitor.path()} not found")
         await self.reset()
@@ -783,7 +786,7 @@ class DirectedBench:
         first = (BIAS_BASE_MB << 20) >> 6
         for channel in self.memory:
             # A flip writes its page's byte of the table alone
-            channel.byte_write_allowed = lambda line: first <= line < first + ((BIAS_SIZE_MB << 20) >> 6)
+            channel.byte_write_allowed = lambda line, strb: one_byte(strb) and first <= line < first + ((BIAS_SIZE_MB << 20) >> 6)
         await self.registers.write(spec.REG_BIAS_CLEAR, 1)
         start = self.cycle
         while await self.registers.read(spec.REG_BIAS_CLEAR) & 1:

@@ -19,6 +19,11 @@ AXI_NAMES = [
 STRB_ALL = (1 << spec.LINE_BYTES) - 1
 
 
+def one_byte(strb):
+    """The strobe of a flip's table write: a single byte."""
+    return strb != 0 and strb & (strb - 1) == 0
+
+
 class MemoryConfig:
     def __init__(self):
         self.read_latency = spec.MEMORY_LATENCY
@@ -52,7 +57,9 @@ class MemoryChannel:
         self.port = Port(env.dut, f"m{channel}_", AXI_NAMES)
         self.read_faults = {}
         self.write_faults = {}
-        self.byte_write_allowed = lambda line: False  # lines that take single-byte writes
+        self.byte_write_allowed = lambda line, strb: False  # partial writes allowed besides full lines
+        self.on_write_strobe = lambda line, strb: None  # sees the strobe of every write before its data
+        self.on_read = lambda line, cycle, fault: None  # sees every AR, with the fault armed for it
         self.reset_state()
 
     def reset_state(self):
@@ -167,11 +174,11 @@ class MemoryChannel:
             if line is None:
                 continue
             if strb != STRB_ALL:
-                # Only a flip's table write may set one byte alone. Any other
-                # partial write is flagged and merged as memory would, so that
-                # later checks see real contents.
-                one_byte = strb & (strb - 1) == 0 and strb != 0
-                if not (one_byte and self.byte_write_allowed(line)):
+                # Only table writes may be partial (a flip's single byte, or a
+                # write back that leaves out the bytes of flipped pages). Any
+                # other partial write is flagged and merged as memory would, so
+                # that later checks see real contents.
+                if not self.byte_write_allowed(line, strb):
                     self.env.error(f"m{self.channel} W: strobe {strb:#x} for line {line:#x}")
                 data = self._merge(line, data, strb)
             resp = spec.AXI_OKAY
@@ -183,6 +190,7 @@ class MemoryChannel:
             self.write_count += 1
             # The write was decided when its AW went, which the host checks go by
             self.last_aw_cycle = aw_cycle
+            self.on_write_strobe(line, strb)
             self.env.on_memory_write(line, data, poison)
 
     def _merge(self, line, data, strb):
@@ -213,8 +221,9 @@ class MemoryChannel:
         data, poison = self.store.read(line)
         resp = spec.AXI_OKAY
         faults = self.read_faults.get(line)
-        if faults:
-            kind = faults.pop(0)
+        kind = faults.pop(0) if faults else None
+        self.on_read(line, cycle, kind)
+        if kind is not None:
             if kind == "poison":
                 poison = True
             else:

@@ -1,70 +1,46 @@
-"""APB access to the register map."""
+import logging
 
-from cocotb.triggers import Lock, ReadOnly, RisingEdge
+from cocotb.triggers import Lock, RisingEdge
+from cocotbext.apb import ApbBus, ApbMaster
 
 from model import spec
 from model.reference import LogEntry
 
-from .signals import bit, value_of
-
-APB_TIMEOUT = 64
+APB_MAX_WAIT_STATES = 1
 
 
 class Registers:
-    """APB master. cocotbext-apb raises PSLVERR inside its own task, which
-    ends the driver, so a probe of an unexpected error needs this one."""
+    """APB access to the register map through cocotbext-apb. The master
+    compares PSLVERR with the expected value and raises inside its own task
+    on a mismatch or on more than one wait state, which fails the test."""
 
     def __init__(self, env):
         self.env = env
         self.dut = env.dut
         self.lock = Lock()
         self.pop_lock = Lock()  # a background drain and the end of test may pop at once
-        self.max_wait_states = 0
-        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb"):
-            getattr(self.dut, f"apb_{name}").value = 0
+        # The master reseeds the global random generator from seednum, so it
+        # gets the test's seed to keep runs repeatable.
+        self.apb = ApbMaster(
+            ApbBus.from_prefix(self.dut, "apb"), self.dut.clk,
+            timeout_max=APB_MAX_WAIT_STATES + 1, seednum=env.seed,
+        )
+        self.apb.return_int = True
+        self.apb.log.setLevel(logging.WARNING)
 
-    async def transfer(self, addr, write, value=0):
-        """One APB transfer; returns (read data, pslverr)."""
-        dut = self.dut
-        async with self.lock:
-            await RisingEdge(dut.clk)
-            dut.apb_psel.value = 1
-            dut.apb_penable.value = 0
-            dut.apb_pwrite.value = int(write)
-            dut.apb_paddr.value = addr
-            dut.apb_pwdata.value = value
-            dut.apb_pstrb.value = 0xF if write else 0
-            await RisingEdge(dut.clk)
-            dut.apb_penable.value = 1
-            waits = 0
-            while True:
-                await RisingEdge(dut.clk)
-                if bit(dut.apb_pready):
-                    break
-                waits += 1
-                if waits > APB_TIMEOUT:
-                    self.env.error(f"APB transfer to {addr:#x} never completed")
-                    break
-            self.max_wait_states = max(self.max_wait_states, waits)
-            if waits > 1:
-                self.env.error(f"APB transfer to {addr:#x} took {waits} wait states")
-            data = value_of(dut.apb_prdata)
-            error = bit(dut.apb_pslverr)
-            dut.apb_psel.value = 0
-            dut.apb_penable.value = 0
-            dut.apb_pwrite.value = 0
-        return (0 if data is None else data), error
-
+    # The master reports a transfer done in its access phase and releases the
+    # bus on the next edge, so each access waits for that edge before the
+    # lock lets another one start.
     async def read(self, addr, error=False):
-        data, got_error = await self.transfer(addr, False)
-        if got_error != int(error):
-            self.env.error(f"APB read of {addr:#05x}: PSLVERR {got_error}, expected {int(error)}")
+        async with self.lock:
+            data = await self.apb.read(addr, error_expected=error)
+            await RisingEdge(self.dut.clk)
         return data
 
     async def write(self, addr, value, error=False):
-        _, got_error = await self.transfer(addr, True, value)
-        if got_error != int(error):
-            self.env.error(f"APB write of {addr:#05x}: PSLVERR {got_error}, expected {int(error)}")
+        async with self.lock:
+            await self.apb.write(addr, value, error_expected=error)
+            await RisingEdge(self.dut.clk)
 
     async def pop_log(self):
         """Oldest error log entry, popped, or None when the log is empty."""

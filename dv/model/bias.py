@@ -46,7 +46,10 @@ class BiasModel:
     The unit's bias cache is not modelled line by line, because its set
     mapping and replacement are not specified. Pages are therefore taken as
     the table holds them, except for table lines whose read came back
-    poisoned, which stay host-biased until the cache is emptied.
+    poisoned, which stay host-biased until the cache is emptied (but for
+    pages that flip to device bias afterwards). Such a line is written back
+    to the table as host bias, with every byte zero but those of pages that
+    flipped while the write back waited.
     """
 
     def __init__(self, memory):
@@ -58,6 +61,9 @@ class BiasModel:
         self.cleared = range(0)  # table lines the last clear zeroed
         self.device = set()  # pages whose table byte is 1
         self.unreadable = set()  # table lines read back poisoned, held host-biased
+        self.repairs_due = set()  # table lines to be written back as host bias after a failed read
+        self.repaired = []  # (cycle, table line, strobe) of each write-back seen
+        self.flipped_since_failure = {}  # table line read back poisoned -> pages flipped since
         self.counts = {}  # page -> HotCount
         self.device_counts = {}  # page -> HotCount of a device-biased page
         self.uncounted = {}  # page -> atomics left out while the detector was full
@@ -136,6 +142,7 @@ class BiasModel:
 
     def empty_cache(self):
         self.unreadable.clear()
+        self.flipped_since_failure.clear()
 
     def clear(self):
         """The table reads zero and every page is host-biased."""
@@ -154,11 +161,67 @@ class BiasModel:
     def is_device(self, page):
         if not self.in_table(page) or page not in self.device:
             return False
-        return self.table_line(page) not in self.unreadable
+        line = self.table_line(page)
+        return line not in self.unreadable or page in self.flipped_since_failure.get(line, ())
 
     def read_failed(self, table_line):
-        """The fill of a table line returned poison or an error."""
+        """The fill of a table line returned poison or an error. The line is
+        then written back with every page host-biased."""
         self.unreadable.add(table_line)
+        self.repairs_due.add(table_line)
+
+    def may_leave_out(self, line, offset):
+        """Whether a write back of the line may leave out the byte at the
+        offset: only that of a page that flipped, or may be flipping, since
+        the line's read failed."""
+        page = self.page_of_table_byte(line, offset)
+        return (
+            page in self.flipped_since_failure.get(line, ())
+            or page in self.asked
+            or self._may_count(page)
+            or page in self.expected_host_flips
+        )
+
+    def repair_strobe_allowed(self, line, strb):
+        """A partial write of a table line whose write back is due: every
+        byte it leaves out belongs to a page that may have flipped."""
+        if line not in self.repairs_due:
+            return False
+        return all(
+            strb >> offset & 1 or self.may_leave_out(line, offset) for offset in range(PAGES_PER_TABLE_LINE)
+        )
+
+    def repair_problem(self, line, data, poison, strb):
+        """Why a write of a line whose write back is due is not that write
+        back, or None. The data is the line as memory holds it after the
+        write, so a byte left out holds what memory held."""
+        if poison:
+            return f"write back of table line {line:#x} carries the poison flag"
+        for offset in range(PAGES_PER_TABLE_LINE):
+            byte = (data >> (8 * offset)) & 0xFF
+            if strb >> offset & 1:
+                if byte:
+                    return f"write back of table line {line:#x} writes {byte:#x} to byte {offset}, expected 0"
+            elif not self.may_leave_out(line, offset):
+                return (
+                    f"write back of table line {line:#x} leaves out byte {offset}, whose page "
+                    f"{self.page_of_table_byte(line, offset):#x} did not flip"
+                )
+        return None
+
+    def take_repair(self, line, data, poison, cycle, strb=(1 << PAGES_PER_TABLE_LINE) - 1):
+        """Match a table write against a due write back of a failed read; True
+        when it is one. The pages of the bytes it writes are host-biased from
+        then on, and those it leaves out keep the bias of their flip."""
+        if line not in self.repairs_due or self.repair_problem(line, data, poison, strb) is not None:
+            return False
+        self.repairs_due.discard(line)
+        self.repaired.append((cycle, line, strb))
+        for offset in range(PAGES_PER_TABLE_LINE):
+            if strb >> offset & 1:
+                self.device.discard(self.page_of_table_byte(line, offset))
+        self.memory.write_line(line, data, False)
+        return True
 
     # HOT-PAGE DETECTOR
     def count_atomic(self, page, cycle):
@@ -290,6 +353,9 @@ class BiasModel:
         self.flips.append(flip)
         if flip.to_device:
             self.device.add(page)
+            line = self.table_line(page)
+            if line in self.unreadable:
+                self.flipped_since_failure.setdefault(line, set()).add(page)
             self.counts.pop(page, None)
             self.device_counts.pop(page, None)
             self.asked.pop(page, None)
@@ -317,4 +383,5 @@ class BiasModel:
         self.asked.clear()
         self.readers.clear()
         self.expected_host_flips.clear()
+        self.repairs_due.clear()
         self.empty_cache()

@@ -54,6 +54,7 @@ class Request:
     waiting_on: tuple = ()  # hosts whose release the request still needs
     merged: bool = False  # a writeback whose data another request took
     taken_by: object = None  # the request that took it
+    stale: bool = False  # a writeback the block must discard
 
     @property
     def malformed(self):
@@ -398,6 +399,7 @@ class DcohModel:
                 # A stale writeback is discarded and answered CMP, poisoned or not
                 self.log(spec.ELOG_STALE_WRITEBACK, host, release.request.tag, line << 6)
                 release.request.expect = Expect("ndr", opcode=spec.NDR_CMP)
+                release.request.stale = True
             else:
                 self.on_problem(
                     f"h{host} answered dirty data for line {line:#x}, which it does not "
@@ -420,7 +422,8 @@ class DcohModel:
         release = next((item for item in state.releases if item.request is req), None)
         if release is None:
             if req.merged:
-                if req.opcode == spec.OP_WR_EVICT:
+                # A stale writeback is discarded wherever the block finds it
+                if req.opcode == spec.OP_WR_EVICT and not req.stale:
                     taker = req.taken_by.describe() if req.taken_by is not None else "a request"
                     self.on_problem(
                         f"{req.describe()} (accepted at cycle {req.accept_cycle}) was allocated "

@@ -1,6 +1,7 @@
 import os
 
 import cocotb
+import pyuvm
 from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, RisingEdge
 
@@ -8,6 +9,7 @@ from env import coverage, traffic
 from env.env import HOST_WINDOW_BASE, DcohEnv
 from env.host_agent import Birsp
 from env.signals import value_of
+from env.uvm_env import DcohBaseTest
 from model import spec
 from model.atomics import atomic_form_ok
 from model.host_cache import STATE_E, STATE_I, STATE_S
@@ -342,14 +344,17 @@ class LogCheck:
 
 # ENVIRONMENT
 class AcceptanceEnv(DcohEnv):
-    def __init__(self, dut, watchdog_cycles):
-        super().__init__(dut, watchdog_cycles=watchdog_cycles, coherent=True)
+    def __init__(self, dut, **options):
+        super().__init__(dut, coherent=True, **options)
         self.log_check = LogCheck(self)
-        self.scoreboard.check_log = self.log_check.final
         self.bad_responses = {}  # id -> malformed BIRsp sent ahead of a good answer
         self.snoop_watchers = []
         self.stale_tags = [set(), set()]  # tags in flight at a reset, never used again
         self.draining = False
+
+    def attach(self, **parts):
+        super().attach(**parts)
+        self.scoreboard.check_log = self.log_check.final
 
     async def reset(self, cycles=8, check=True):
         await super().reset(cycles, check)
@@ -437,9 +442,11 @@ class AcceptanceEnv(DcohEnv):
         self.model.quarantine_limit = QUARANTINE
 
 
-async def start(dut, watchdog_cycles):
-    env = AcceptanceEnv(dut, watchdog_cycles)
-    await env.start()
+class AcceptanceTest(DcohBaseTest):
+    bench_class = AcceptanceEnv
+
+
+async def set_up(env):
     env.require_commit_monitor()
     await env.configure_snoops()
     for agent in env.host:
@@ -1018,25 +1025,29 @@ def malformed_atomic(env, form, host, line_address):
 
 
 # TESTS
-@cocotb.test()
-async def test_acceptance(dut):
+@pyuvm.test()
+class test_acceptance(AcceptanceTest):
     """Coherent random traffic with one bad message in a hundred of every kind
     a host can send, ten silent snoops and memory faults: no mismatch, every
     bad message in the log, every tag answered in its bound, the tracker idle."""
-    env = await start(dut, ACCEPT_WATCHDOG)
-    messages = MESSAGES_2H if env.two_hosts else MESSAGES_1H
-    run = AcceptanceRun(env, messages, filter_error=bool(FILTER_TAG_RAM_PATH))
-    drainer = cocotb.start_soon(env.drainer())
-    await run.run()
-    await env.stop_drainer(drainer)
-    run.report()
-    run.check_counts()
-    if not FILTER_TAG_RAM_PATH:
-        env.error(
-            "FILTER_TAG_RAM_PATH is empty, so the uncorrectable filter tag error and the data "
-            "for INV_SET were not tested; set it to the filter tag RAM array below the top"
-        )
-    await finish(env, "acceptance")
+
+    watchdog_cycles = ACCEPT_WATCHDOG
+
+    async def scenario(self, env):
+        await set_up(env)
+        messages = MESSAGES_2H if env.two_hosts else MESSAGES_1H
+        run = AcceptanceRun(env, messages, filter_error=bool(FILTER_TAG_RAM_PATH))
+        drainer = cocotb.start_soon(env.drainer())
+        await run.run()
+        await env.stop_drainer(drainer)
+        run.report()
+        run.check_counts()
+        if not FILTER_TAG_RAM_PATH:
+            env.error(
+                "FILTER_TAG_RAM_PATH is empty, so the uncorrectable filter tag error and the data "
+                "for INV_SET were not tested; set it to the filter tag RAM array below the top"
+            )
+        await finish(env, "acceptance")
 
 
 async def check_registers_after_reset(env):
@@ -1071,60 +1082,65 @@ async def check_registers_after_reset(env):
         env.error("irq is high after the reset")
 
 
-@cocotb.test()
-async def test_reset_mid_traffic(dut):
+@pyuvm.test()
+class test_reset_mid_traffic(AcceptanceTest):
     """Reset in the middle of the acceptance traffic, with log entries held,
     a contained source and interrupts enabled. Reset clears the log and
     containment, and fresh traffic afterwards runs clean."""
-    env = await start(dut, RESET_WATCHDOG)
-    registers = env.registers
-    # Containment that no host traffic can change: the accelerator bit, and
-    # a mask bit of a class that host traffic never logs.
-    await registers.write(spec.REG_CONTAIN_MASK, 1 << spec.ELOG_BIAS_READ)
-    await registers.write(spec.REG_CONTAIN, 1 << spec.SRC_ACCEL)
-    await registers.write(spec.REG_IRQ_ENABLE, 0xF)
-    env.model.contain_mask = 1 << spec.ELOG_BIAS_READ
-    env.model.contained[spec.SRC_ACCEL] = True
 
-    run = AcceptanceRun(env, RESET_PLANNED_MESSAGES // env.hosts, silent=RESET_SILENT_SNOOPS)
-    drainer = cocotb.start_soon(env.drainer())
-    runner = cocotb.start_soon(run.run())
-    await ClockCycles(dut.clk, RESET_AFTER_CYCLES)
-    await env.stop_drainer(drainer)
-    drain_cycle = env.cycle
-    runner.cancel()
-    run.stop()
-    run.report()
-    coverage.sample_stress("reset_traffic")
+    watchdog_cycles = RESET_WATCHDOG
 
-    # Entries for the reset to clear
-    for host in range(env.hosts):
-        env.send(Request(host, "req", spec.OP_RD, env.free_tag(host), run.outside_address(host), note="window"))
-    await ClockCycles(dut.clk, 64)
-    status = await registers.read(spec.REG_ELOG_STATUS)
-    if status & ELOG_HELD_MASK == 0:
-        env.error("the error log is empty just before the reset, so the reset clears nothing")
-    contain = await registers.read(spec.REG_CONTAIN)
-    if not contain & (1 << spec.SRC_ACCEL):
-        env.error(f"CONTAIN reads {contain:#x} before the reset, the accelerator bit was set")
-    if value_of(dut.irq) != 1:
-        env.error("irq is low before the reset with errors logged and every interrupt enabled")
+    async def scenario(self, env):
+        dut = env.dut
+        await set_up(env)
+        registers = env.registers
+        # Containment that no host traffic can change: the accelerator bit, and
+        # a mask bit of a class that host traffic never logs.
+        await registers.write(spec.REG_CONTAIN_MASK, 1 << spec.ELOG_BIAS_READ)
+        await registers.write(spec.REG_CONTAIN, 1 << spec.SRC_ACCEL)
+        await registers.write(spec.REG_IRQ_ENABLE, 0xF)
+        env.model.contain_mask = 1 << spec.ELOG_BIAS_READ
+        env.model.contained[spec.SRC_ACCEL] = True
 
-    env.log_check.before_reset(drain_cycle)
-    await env.reset_in_traffic(env.rng.randrange(2, 20))
-    await check_registers_after_reset(env)
+        run = AcceptanceRun(env, RESET_PLANNED_MESSAGES // env.hosts, silent=RESET_SILENT_SNOOPS)
+        drainer = cocotb.start_soon(env.drainer())
+        runner = cocotb.start_soon(run.run())
+        await ClockCycles(dut.clk, RESET_AFTER_CYCLES)
+        await env.stop_drainer(drainer)
+        drain_cycle = env.cycle
+        runner.cancel()
+        run.stop()
+        run.report()
+        coverage.sample_stress("reset_traffic")
 
-    await env.wait_init_done()
-    await env.set_default_windows()
-    await env.configure_snoops()
-    await env.enable()
-    messages = FRESH_MESSAGES_2H if env.two_hosts else FRESH_MESSAGES_1H
-    fresh = AcceptanceRun(env, messages, faults=False, silent=0, memory_faults=(), fresh=True)
-    drainer = cocotb.start_soon(env.drainer())
-    await fresh.run()
-    await env.stop_drainer(drainer)
-    fresh.report()
-    await finish(env, "reset_mid_traffic")
+        # Entries for the reset to clear
+        for host in range(env.hosts):
+            env.send(Request(host, "req", spec.OP_RD, env.free_tag(host), run.outside_address(host), note="window"))
+        await ClockCycles(dut.clk, 64)
+        status = await registers.read(spec.REG_ELOG_STATUS)
+        if status & ELOG_HELD_MASK == 0:
+            env.error("the error log is empty just before the reset, so the reset clears nothing")
+        contain = await registers.read(spec.REG_CONTAIN)
+        if not contain & (1 << spec.SRC_ACCEL):
+            env.error(f"CONTAIN reads {contain:#x} before the reset, the accelerator bit was set")
+        if value_of(dut.irq) != 1:
+            env.error("irq is low before the reset with errors logged and every interrupt enabled")
+
+        env.log_check.before_reset(drain_cycle)
+        await env.reset_in_traffic(env.rng.randrange(2, 20))
+        await check_registers_after_reset(env)
+
+        await env.wait_init_done()
+        await env.set_default_windows()
+        await env.configure_snoops()
+        await env.enable()
+        messages = FRESH_MESSAGES_2H if env.two_hosts else FRESH_MESSAGES_1H
+        fresh = AcceptanceRun(env, messages, faults=False, silent=0, memory_faults=(), fresh=True)
+        drainer = cocotb.start_soon(env.drainer())
+        await fresh.run()
+        await env.stop_drainer(drainer)
+        fresh.report()
+        await finish(env, "reset_mid_traffic")
 
 
 # FAULTS RIGHT AFTER RESET
@@ -1339,14 +1355,18 @@ async def fault_after_reset(env, kind, number):
 
 if os.environ.get("COCOTB_TOPLEVEL", "ak_dcoh_1h") == "ak_dcoh_1h":
 
-    @cocotb.test()
-    async def test_fault_after_reset(dut):
+    @pyuvm.test()
+    class test_fault_after_reset(AcceptanceTest):
         """Each host fault alone, sent on the first credit after reset ends and
         the block is enabled, with exactly its own log entry."""
-        env = await start(dut, AFTER_RESET_WATCHDOG)
-        env.scoreboard.bound_extra = READ_STALL
-        for number, kind in enumerate(AFTER_RESET_CASES):
-            await fault_after_reset(env, kind, number)
-        env.compare_memory()
-        coverage.export("fault_after_reset")
-        env.check()
+
+        watchdog_cycles = AFTER_RESET_WATCHDOG
+
+        async def scenario(self, env):
+            await set_up(env)
+            env.scoreboard.bound_extra = READ_STALL
+            for number, kind in enumerate(AFTER_RESET_CASES):
+                await fault_after_reset(env, kind, number)
+            env.compare_memory()
+            coverage.export("fault_after_reset")
+            env.check()

@@ -1,7 +1,9 @@
 import cocotb
+import pyuvm
 from cocotb.triggers import RisingEdge
 
-from env import DcohEnv, traffic
+from env import traffic
+from env.uvm_env import DcohBaseTest
 from model import spec
 from model.host_cache import STATE_E, STATE_I, STATE_M
 
@@ -55,44 +57,47 @@ async def sweep(env, host, targets):
                 agent.modify(rng.choice(held))
 
 
-@cocotb.test()
-async def test_filter_capacity(dut):
+@pyuvm.test()
+class test_filter_capacity(DcohBaseTest):
     """A footprint of four times the filter, with cacheable reads, writes and
     atomics: victims are recalled and final memory matches the model."""
-    env = DcohEnv(dut, watchdog_cycles=1_500_000, coherent=True)
-    await env.start()
-    env.require_commit_monitor()
-    if env.filter_sets != CAPACITY_SETS:
-        env.error(f"the capacity test needs FILTER_SETS = {CAPACITY_SETS}, the build has {env.filter_sets}")
+
+    watchdog_cycles = 1_500_000
+    bench_options = {"coherent": True}
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        if env.filter_sets != CAPACITY_SETS:
+            env.error(f"the capacity test needs FILTER_SETS = {CAPACITY_SETS}, the build has {env.filter_sets}")
+            env.check()
+        if env.two_hosts:
+            for klass, mask in PARTITIONS_2H.items():
+                await env.set_partition(klass, mask)
+        cocotb.start_soon(env.log_drainer(512))
+
+        sweeps = [cocotb.start_soon(sweep(env, host, footprint(env, host))) for host in range(env.hosts)]
+        for task in sweeps:
+            await task
+        swept_recalls = env.recalls
+        generators = []
+        for host in range(env.hosts):
+            private = [index for index, shared in footprint(env, host) if not shared]
+            shared_lines = [index for index, shared in footprint(env, host) if shared]
+            generators.append(
+                traffic.CoherentTraffic(env, host, private, shared_lines, weights=MIX_WEIGHTS, max_outstanding=64)
+            )
+        senders = [cocotb.start_soon(generator.run(MIX_MESSAGES // env.hosts)) for generator in generators]
+        for sender in senders:
+            await sender
+        await env.finish("filter_capacity")
+
+        snoops = sum(len(agent.snoops) for agent in env.host)
+        env.log.info(
+            "capacity: %d snoops, %d recalls (%d in the sweep), most lines held in one set %d",
+            snoops, env.recalls, swept_recalls, env.most_held,
+        )  # fmt: skip
+        if not env.recalls:
+            env.error("no victim was recalled with a footprint of four times the filter")
+        if env.most_held < spec.FILTER_WAYS:
+            env.error(f"at most {env.most_held} lines of one set were held, so no set ever filled")
         env.check()
-    if env.two_hosts:
-        for klass, mask in PARTITIONS_2H.items():
-            await env.set_partition(klass, mask)
-    cocotb.start_soon(env.log_drainer(512))
-
-    sweeps = [cocotb.start_soon(sweep(env, host, footprint(env, host))) for host in range(env.hosts)]
-    for task in sweeps:
-        await task
-    swept_recalls = env.recalls
-    generators = []
-    for host in range(env.hosts):
-        private = [index for index, shared in footprint(env, host) if not shared]
-        shared_lines = [index for index, shared in footprint(env, host) if shared]
-        generators.append(
-            traffic.CoherentTraffic(env, host, private, shared_lines, weights=MIX_WEIGHTS, max_outstanding=64)
-        )
-    senders = [cocotb.start_soon(generator.run(MIX_MESSAGES // env.hosts)) for generator in generators]
-    for sender in senders:
-        await sender
-    await env.finish("filter_capacity")
-
-    snoops = sum(len(agent.snoops) for agent in env.host)
-    env.log.info(
-        "capacity: %d snoops, %d recalls (%d in the sweep), most lines held in one set %d",
-        snoops, env.recalls, swept_recalls, env.most_held,
-    )  # fmt: skip
-    if not env.recalls:
-        env.error("no victim was recalled with a footprint of four times the filter")
-    if env.most_held < spec.FILTER_WAYS:
-        env.error(f"at most {env.most_held} lines of one set were held, so no set ever filled")
-    env.check()

@@ -1,7 +1,9 @@
 import cocotb
+import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from env import DcohEnv, traffic
+from env import traffic
+from env.uvm_env import DcohBaseTest
 from model import spec
 from model.host_cache import STATE_E
 
@@ -62,13 +64,9 @@ def indices_on_channel(env, channel, first, count):
     return found
 
 
-def make_env(dut):
-    return DcohEnv(dut, watchdog_cycles=WATCHDOG_CYCLES, coherent=True)
-
-
-async def bring_up(env):
-    await env.start()
-    env.require_commit_monitor()
+class LimitsTest(DcohBaseTest):
+    watchdog_cycles = WATCHDOG_CYCLES
+    bench_options = {"coherent": True}
 
 
 async def answered(env, requests, what):
@@ -133,42 +131,46 @@ def check_snoops(env, snoops, lines, what):
 
 
 # SNOOP QUEUE
-@cocotb.test()
-async def test_snoop_queue_backpressure(dut):
+@pyuvm.test()
+class test_snoop_queue_backpressure(LimitsTest):
     """WR and atomics to lines the host holds, each snooped exactly once: first
     with BISnp ready held high while no snoop is queued, then with the host
     throttling BISnp by ready and by a two-credit buffer."""
-    env = make_env(dut)
-    agent = env.host[0]
-    agent.config.buffer_depth["bisnp"] = QUEUE_CREDITS
-    await bring_up(env)
 
-    for round_index, (ready, credit) in enumerate(QUEUE_THROTTLE):
-        first = QUEUE_BASE + round_index * QUEUE_LINES
-        indices = list(range(first, first + QUEUE_LINES))
-        lines = await acquire(env, indices, modify_every=2)
-        agent.config.ready_probability["bisnp"] = ready
-        agent.config.credit_probability["bisnp"] = credit
-        await ClockCycles(dut.clk, QUEUE_IDLE_CYCLES)
+    def configure(self, env):
+        env.host[0].config.buffer_depth["bisnp"] = QUEUE_CREDITS
 
-        before = len(agent.snoops)
-        requests = []
-        for position, index in enumerate(indices):
-            if position % 2:
-                request = traffic.random_atomic(env, env.rng, 0, index)
-            else:
-                request = traffic.write(env, 0, index, env.rng.getrandbits(spec.LINE_BITS))
-            env.send(request)
-            requests.append(request)
-        what = f"round {round_index} (ready {ready}, credit {credit})"
-        await answered(env, requests, what)
-        await quiet(env)
-        check_snoops(env, agent.snoops[before:], lines, what)
-        env.check()
+    async def scenario(self, env):
+        dut = env.dut
+        agent = env.host[0]
+        env.require_commit_monitor()
 
-    agent.config.ready_probability["bisnp"] = 1.0
-    agent.config.credit_probability["bisnp"] = 1.0
-    await env.finish("snoop_queue_backpressure")
+        for round_index, (ready, credit) in enumerate(QUEUE_THROTTLE):
+            first = QUEUE_BASE + round_index * QUEUE_LINES
+            indices = list(range(first, first + QUEUE_LINES))
+            lines = await acquire(env, indices, modify_every=2)
+            agent.config.ready_probability["bisnp"] = ready
+            agent.config.credit_probability["bisnp"] = credit
+            await ClockCycles(dut.clk, QUEUE_IDLE_CYCLES)
+
+            before = len(agent.snoops)
+            requests = []
+            for position, index in enumerate(indices):
+                if position % 2:
+                    request = traffic.random_atomic(env, env.rng, 0, index)
+                else:
+                    request = traffic.write(env, 0, index, env.rng.getrandbits(spec.LINE_BITS))
+                env.send(request)
+                requests.append(request)
+            what = f"round {round_index} (ready {ready}, credit {credit})"
+            await answered(env, requests, what)
+            await quiet(env)
+            check_snoops(env, agent.snoops[before:], lines, what)
+            env.check()
+
+        agent.config.ready_probability["bisnp"] = 1.0
+        agent.config.credit_probability["bisnp"] = 1.0
+        await env.finish("snoop_queue_backpressure")
 
 
 # READ AND SNOOP RACE
@@ -185,106 +187,109 @@ async def read_stream(env, indices, running):
         await ClockCycles(env.dut.clk, STREAM_GAP)
 
 
-@cocotb.test()
-async def test_atomic_read_against_snoop(dut):
+@pyuvm.test()
+class test_atomic_read_against_snoop(LimitsTest):
     """Atomics to held lines, whose memory read runs beside the snoop. First
     the read returns long before a slow snoop answer with no other read in
     flight, then a fast answer meets a slow read on one channel while reads
     on the other channel complete around it."""
-    env = make_env(dut)
-    agent = env.host[0]
-    await bring_up(env)
 
-    # Read first, answer late
-    agent.config.snoop_delay = SLOW_SNOOP_DELAY
-    indices = list(range(RACE_BASE, RACE_BASE + RACE_LINES))
-    lines = await acquire(env, indices, modify_every=2)
-    for index, line in zip(indices, lines):
+    async def scenario(self, env):
+        dut = env.dut
+        agent = env.host[0]
+        env.require_commit_monitor()
+
+        # Read first, answer late
+        agent.config.snoop_delay = SLOW_SNOOP_DELAY
+        indices = list(range(RACE_BASE, RACE_BASE + RACE_LINES))
+        lines = await acquire(env, indices, modify_every=2)
+        for index, line in zip(indices, lines):
+            before = len(agent.snoops)
+            request = traffic.random_atomic(env, env.rng, 0, index)
+            env.send(request)
+            await answered(env, [request], "atomic behind a slow answer")
+            await quiet(env)
+            check_snoops(env, agent.snoops[before:], [line], "atomic behind a slow answer")
+            latency = request.response_cycle - request.accept_cycle
+            if latency < SLOW_SNOOP_DELAY:
+                env.error(f"{request.describe()} answered after {latency} cycles, before its snoop answer")
+        env.check()
+
+        # Answer first, read late, other reads completing meanwhile
+        agent.config.snoop_delay = 1
+        slow_channel = 0
+        held = indices_on_channel(env, slow_channel, RACE_BASE + 0x100, 2 * RACE_LINES)
+        others = indices_on_channel(env, 1 - slow_channel, STREAM_BASE, STREAM_LINES)
+        lines = await acquire(env, held, modify_every=4)
+        clean = {line for position, line in enumerate(lines) if position % 4}
+        env.memory[slow_channel].config.read_latency = SLOW_READ_LATENCY
+        env.memory[1 - slow_channel].config.read_latency = FAST_READ_LATENCY
+        running = [True]
+        stream = cocotb.start_soon(read_stream(env, others, running))
+        await ClockCycles(dut.clk, 4 * FAST_READ_LATENCY)
         before = len(agent.snoops)
-        request = traffic.random_atomic(env, env.rng, 0, index)
-        env.send(request)
-        await answered(env, [request], "atomic behind a slow answer")
+        requests = []
+        for index in held:
+            request = traffic.random_atomic(env, env.rng, 0, index)
+            env.send(request)
+            requests.append(request)
+            await ClockCycles(dut.clk, 16)
+        await answered(env, requests, "atomic beside a slow read")
+        running[0] = False
+        await stream
         await quiet(env)
-        check_snoops(env, agent.snoops[before:], [line], "atomic behind a slow answer")
-        latency = request.response_cycle - request.accept_cycle
-        if latency < SLOW_SNOOP_DELAY:
-            env.error(f"{request.describe()} answered after {latency} cycles, before its snoop answer")
-    env.check()
-
-    # Answer first, read late, other reads completing meanwhile
-    agent.config.snoop_delay = 1
-    slow_channel = 0
-    held = indices_on_channel(env, slow_channel, RACE_BASE + 0x100, 2 * RACE_LINES)
-    others = indices_on_channel(env, 1 - slow_channel, STREAM_BASE, STREAM_LINES)
-    lines = await acquire(env, held, modify_every=4)
-    clean = {line for position, line in enumerate(lines) if position % 4}
-    env.memory[slow_channel].config.read_latency = SLOW_READ_LATENCY
-    env.memory[1 - slow_channel].config.read_latency = FAST_READ_LATENCY
-    running = [True]
-    stream = cocotb.start_soon(read_stream(env, others, running))
-    await ClockCycles(dut.clk, 4 * FAST_READ_LATENCY)
-    before = len(agent.snoops)
-    requests = []
-    for index in held:
-        request = traffic.random_atomic(env, env.rng, 0, index)
-        env.send(request)
-        requests.append(request)
-        await ClockCycles(dut.clk, 16)
-    await answered(env, requests, "atomic beside a slow read")
-    running[0] = False
-    await stream
-    await quiet(env)
-    check_snoops(env, agent.snoops[before:], lines, "atomic beside a slow read")
-    for request, line in zip(requests, lines):
-        latency = request.response_cycle - request.accept_cycle
-        if line in clean and latency < SLOW_READ_LATENCY:
-            env.error(f"{request.describe()} answered after {latency} cycles, before its memory read returned")
-    for channel in env.memory:
-        channel.config.read_latency = spec.MEMORY_LATENCY
-    await env.finish("atomic_read_against_snoop")
+        check_snoops(env, agent.snoops[before:], lines, "atomic beside a slow read")
+        for request, line in zip(requests, lines):
+            latency = request.response_cycle - request.accept_cycle
+            if line in clean and latency < SLOW_READ_LATENCY:
+                env.error(f"{request.describe()} answered after {latency} cycles, before its memory read returned")
+        for channel in env.memory:
+            channel.config.read_latency = spec.MEMORY_LATENCY
+        await env.finish("atomic_read_against_snoop")
 
 
 # WRITEBACK RESERVE
-@cocotb.test()
-async def test_writeback_reserve(dut):
+@pyuvm.test()
+class test_writeback_reserve(LimitsTest):
     """48 WR_EVICT and EVICT sent at once, more than the host's writeback
     reserve holds, interleaved with reads, in two rounds, the second with slow
     memory writes. Every writeback is answered and every written-back line
     reads back."""
-    env = make_env(dut)
-    agent = env.host[0]
-    await bring_up(env)
-    indices = list(range(RESERVE_BASE, RESERVE_BASE + RESERVE_LINES))
-    read_indices = list(range(RESERVE_READ_BASE, RESERVE_READ_BASE + RESERVE_LINES))
 
-    for round_index, latency in enumerate(RESERVE_WRITE_LATENCY):
-        lines = await acquire(env, indices)
-        for channel in env.memory:
-            channel.config.write_latency = latency
-        dirty = 0
-        for position, line in enumerate(lines):
-            if position % 3 != 2:
-                agent.modify(line)
-                dirty += 1
-        requests = []
-        for position, line in enumerate(lines):
-            writeback = agent.evict(line)
-            if writeback is None:
-                env.error(f"h0 could not evict line {line:#x}")
-            requests.append(writeback)
-            if position % 2:
-                requests.append(traffic.read(env, 0, read_indices[position]))
-                env.send(requests[-1])
-        what = f"round {round_index}: {dirty} WR_EVICT and {len(lines) - dirty} EVICT"
-        await answered(env, requests, what)
-        await quiet(env)
+    async def scenario(self, env):
+        agent = env.host[0]
+        env.require_commit_monitor()
+        indices = list(range(RESERVE_BASE, RESERVE_BASE + RESERVE_LINES))
+        read_indices = list(range(RESERVE_READ_BASE, RESERVE_READ_BASE + RESERVE_LINES))
 
-        # The written-back lines read back from memory
-        reads = []
-        for index in indices:
-            reads.append(traffic.read(env, 0, index))
-            env.send(reads[-1])
-        await answered(env, reads, f"round {round_index}: read back")
-        await quiet(env)
-        env.check()
-    await env.finish("writeback_reserve")
+        for round_index, latency in enumerate(RESERVE_WRITE_LATENCY):
+            lines = await acquire(env, indices)
+            for channel in env.memory:
+                channel.config.write_latency = latency
+            dirty = 0
+            for position, line in enumerate(lines):
+                if position % 3 != 2:
+                    agent.modify(line)
+                    dirty += 1
+            requests = []
+            for position, line in enumerate(lines):
+                writeback = agent.evict(line)
+                if writeback is None:
+                    env.error(f"h0 could not evict line {line:#x}")
+                requests.append(writeback)
+                if position % 2:
+                    requests.append(traffic.read(env, 0, read_indices[position]))
+                    env.send(requests[-1])
+            what = f"round {round_index}: {dirty} WR_EVICT and {len(lines) - dirty} EVICT"
+            await answered(env, requests, what)
+            await quiet(env)
+
+            # The written-back lines read back from memory
+            reads = []
+            for index in indices:
+                reads.append(traffic.read(env, 0, index))
+                env.send(reads[-1])
+            await answered(env, reads, f"round {round_index}: read back")
+            await quiet(env)
+            env.check()
+        await env.finish("writeback_reserve")

@@ -1,11 +1,13 @@
 import os
 
 import cocotb
+import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from env import DcohEnv, traffic
+from env import traffic
 from env.env import PRIVATE_WINDOW_MB
 from env.host_agent import TIMEOUT_SLACK
+from env.uvm_env import DcohBaseTest
 from model import spec
 from model.host_cache import STATE_E, STATE_M
 
@@ -78,16 +80,13 @@ def for_build(matches):
     """Each job runs the tests written for its parameters. The filter and
     tracker sizes of every test are listed with its job."""
     if matches:
-        return cocotb.test()
-    return lambda function: function
+        return pyuvm.test()
+    return lambda test: test
 
 
 # HELPERS
-async def start(dut, watchdog_cycles, coherent=True):
-    env = DcohEnv(dut, watchdog_cycles=watchdog_cycles, coherent=coherent)
-    await env.start()
-    env.require_commit_monitor()
-    return env
+class IsolationTest(DcohBaseTest):
+    bench_options = {"coherent": True}
 
 
 def queued(agent):
@@ -339,46 +338,50 @@ def side_request(env, host, index, kind, line):
 
 
 @for_build(FULL_SIZE)
-async def test_ping_pong(dut):
+class test_ping_pong(IsolationTest):
     """Shared lines move between the hosts by RD_E and silent writes, raced by
     atomics, writes and reads of both hosts."""
-    env = await start(dut, 400_000)
-    cocotb.start_soon(env.log_drainer(512))
-    for agent in env.host:
-        agent.config.snoop_delay_max = 40
-    writes = count_memory_writes(env)
 
-    # Two of the lines share a filter set
-    indices = [PING_PONG_BASE + offset for offset in range(PING_PONG_LINES - 1)]
-    indices.append(PING_PONG_BASE + env.filter_sets)
-    tally = Tally()
-    tasks = [
-        cocotb.start_soon(ping_pong(env, index, position % 2, tally))
-        for position, index in enumerate(indices)
-    ]
-    for task in tasks:
-        await task
-    lines = {env.host[0].dpa_line(env.host_address(0, index, shared=True)) for index in indices}
-    await env.finish("ping_pong")
+    watchdog_cycles = 400_000
 
-    dirty = [
-        sum(1 for snoop in agent.snoops if snoop.line in lines and snoop.answer == spec.RSP_I_DIRTY)
-        for agent in env.host
-    ]
-    written = sum(writes.get(line, 0) for line in lines)
-    env.log.info(
-        "ping-pong: takes %s, %d side requests, dirty answers %s, %d memory writes of the lines",
-        tally.taken, tally.side, dirty, written,
-    )  # fmt: skip
-    least = PING_PONG_LINES * PING_PONG_ROUNDS // 8
-    for host in (0, 1):
-        if tally.taken[host] < least:
-            env.error(f"h{host} took and wrote a line {tally.taken[host]} times, fewer than {least}")
-        if dirty[host] < least:
-            env.error(f"h{host} gave up a modified line {dirty[host]} times, fewer than {least}")
-    if not written:
-        env.error("no memory write of a ping-pong line, so no write was checked against the snoops")
-    env.check()
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        cocotb.start_soon(env.log_drainer(512))
+        for agent in env.host:
+            agent.config.snoop_delay_max = 40
+        writes = count_memory_writes(env)
+
+        # Two of the lines share a filter set
+        indices = [PING_PONG_BASE + offset for offset in range(PING_PONG_LINES - 1)]
+        indices.append(PING_PONG_BASE + env.filter_sets)
+        tally = Tally()
+        tasks = [
+            cocotb.start_soon(ping_pong(env, index, position % 2, tally))
+            for position, index in enumerate(indices)
+        ]
+        for task in tasks:
+            await task
+        lines = {env.host[0].dpa_line(env.host_address(0, index, shared=True)) for index in indices}
+        await env.finish("ping_pong")
+
+        dirty = [
+            sum(1 for snoop in agent.snoops if snoop.line in lines and snoop.answer == spec.RSP_I_DIRTY)
+            for agent in env.host
+        ]
+        written = sum(writes.get(line, 0) for line in lines)
+        env.log.info(
+            "ping-pong: takes %s, %d side requests, dirty answers %s, %d memory writes of the lines",
+            tally.taken, tally.side, dirty, written,
+        )  # fmt: skip
+        least = PING_PONG_LINES * PING_PONG_ROUNDS // 8
+        for host in (0, 1):
+            if tally.taken[host] < least:
+                env.error(f"h{host} took and wrote a line {tally.taken[host]} times, fewer than {least}")
+            if dirty[host] < least:
+                env.error(f"h{host} gave up a modified line {dirty[host]} times, fewer than {least}")
+        if not written:
+            env.error("no memory write of a ping-pong line, so no write was checked against the snoops")
+        env.check()
 
 
 # SILENT HOLDER
@@ -428,103 +431,108 @@ class ReadWriteMix:
 
 
 @for_build(FULL_SIZE)
-async def test_silent_holder_isolated(dut):
+class test_silent_holder_isolated(IsolationTest):
     """Host 0 holds shared lines and never answers their snoops. Host 1's
     requests to them wait for the timeout and get poison, while both hosts'
     private read and write mixes keep their rate."""
-    env = await start(dut, 400_000)
-    await env.set_snoop_timeout(SILENT_TIMEOUT)
-    await env.registers.write(spec.REG_IRQ_ENABLE, spec.IRQ_SNOOP_TIMEOUT)
-    cocotb.start_soon(env.log_drainer(512))
-    silent, other = env.host
-    indices = [SILENT_BASE + offset for offset in range(SILENT_LINES)]
-    lines = await hold_lines(env, 0, indices)
-    for line in lines:
-        silent.silence(line)
 
-    running = {"on": True}
-    mixes = [ReadWriteMix(env, host) for host in (0, 1)]
-    for mix in mixes:
-        cocotb.start_soon(mix.feed(lambda: running["on"]))
-    await ClockCycles(dut.clk, WARMUP)
+    watchdog_cycles = 400_000
 
-    # HOST 1 MEETS THE SILENT LINES
-    rng = env.rng
-    waiters = [
-        traffic.read(env, 1, indices[0], shared=True),
-        traffic.random_atomic(env, rng, 1, indices[1], shared=True),
-        None,
-        traffic.write(env, 1, indices[3], rng.getrandbits(spec.LINE_BITS), shared=True),
-    ]
-    for request in waiters:
-        if request is not None:
+    async def scenario(self, env):
+        dut = env.dut
+        env.require_commit_monitor()
+        await env.set_snoop_timeout(SILENT_TIMEOUT)
+        await env.registers.write(spec.REG_IRQ_ENABLE, spec.IRQ_SNOOP_TIMEOUT)
+        cocotb.start_soon(env.log_drainer(512))
+        silent, other = env.host
+        indices = [SILENT_BASE + offset for offset in range(SILENT_LINES)]
+        lines = await hold_lines(env, 0, indices)
+        for line in lines:
+            silent.silence(line)
+
+        running = {"on": True}
+        mixes = [ReadWriteMix(env, host) for host in (0, 1)]
+        for mix in mixes:
+            cocotb.start_soon(mix.feed(lambda: running["on"]))
+        await ClockCycles(dut.clk, WARMUP)
+
+        # HOST 1 MEETS THE SILENT LINES
+        rng = env.rng
+        waiters = [
+            traffic.read(env, 1, indices[0], shared=True),
+            traffic.random_atomic(env, rng, 1, indices[1], shared=True),
+            None,
+            traffic.write(env, 1, indices[3], rng.getrandbits(spec.LINE_BITS), shared=True),
+        ]
+        for request in waiters:
+            if request is not None:
+                env.send(request)
+        waiters[2] = other.read_exclusive(env.host_address(1, indices[2], shared=True))
+        snooped = {}
+
+        def all_snooped():
+            for snoop in silent.snoops:
+                if snoop.line in lines:
+                    snooped.setdefault(snoop.line, snoop.cycle)
+            return len(snooped) == len(lines)
+
+        for _ in range(spec.BOUND_BASE):
+            if all_snooped():
+                break
+            await RisingEdge(dut.clk)
+        else:
+            env.error(f"h0 took snoops of {len(snooped)} of its {len(lines)} held lines")
+            env.check()
+
+        # RATE OVER THE SILENT PERIOD
+        first_timeout = min(snooped.values()) + SILENT_TIMEOUT - TIMEOUT_SLACK
+        window_start = env.cycle
+        counts = [accepted(agent) for agent in env.host]
+        await ClockCycles(dut.clk, WINDOW)
+        window_end = env.cycle
+        rates = [(accepted(agent) - count) / WINDOW for agent, count in zip(env.host, counts)]
+        if window_end > first_timeout:
+            env.error(f"the window ended at {window_end}, after the silent period ended at {first_timeout}")
+        for request in waiters:
+            if request is not None and 0 <= request.response_cycle <= window_end:
+                env.error(f"{request.describe()} was answered at {request.response_cycle}, before its snoop could time out")
+        running["on"] = False
+
+        # TIMEOUT AND POISON
+        await answered(env, waiters, SILENT_TIMEOUT + spec.BOUND_BASE)
+        for request, line in zip(waiters, lines):
+            if request is None or request.response_cycle < 0:
+                continue
+            waited = request.response_cycle - snooped[line]
+            if waited < SILENT_TIMEOUT - TIMEOUT_SLACK:
+                env.error(f"{request.describe()} answered {waited} cycles after the snoop, timeout {SILENT_TIMEOUT}")
+        await settled(env)
+        for line in lines[:3]:
+            if not env.store.read(line)[1]:
+                env.error(f"line {line:#x} is not poisoned in memory after its snoop timed out")
+        await check_irq_snoop_timeout(env)
+        worst = [mix.check_latency(window_start, window_end) for mix in mixes]
+
+        # THE SILENT HOST IS OUT OF THE FILTER
+        # The write's line is left out, because its content after the timeout is
+        # not defined.
+        mark = snoop_mark(env)
+        reads = [traffic.read(env, 1, index, shared=True) for index in indices[:3]]
+        for request in reads:
             env.send(request)
-    waiters[2] = other.read_exclusive(env.host_address(1, indices[2], shared=True))
-    snooped = {}
+        await answered(env, reads)
+        late = snoops_since(env, mark)
+        if late[0] or late[1]:
+            env.error(f"reads of the timed-out lines snooped again ({len(late[0])} to h0, {len(late[1])} to h1)")
 
-    def all_snooped():
-        for snoop in silent.snoops:
-            if snoop.line in lines:
-                snooped.setdefault(snoop.line, snoop.cycle)
-        return len(snooped) == len(lines)
-
-    for _ in range(spec.BOUND_BASE):
-        if all_snooped():
-            break
-        await RisingEdge(dut.clk)
-    else:
-        env.error(f"h0 took snoops of {len(snooped)} of its {len(lines)} held lines")
-        env.check()
-
-    # RATE OVER THE SILENT PERIOD
-    first_timeout = min(snooped.values()) + SILENT_TIMEOUT - TIMEOUT_SLACK
-    window_start = env.cycle
-    counts = [accepted(agent) for agent in env.host]
-    await ClockCycles(dut.clk, WINDOW)
-    window_end = env.cycle
-    rates = [(accepted(agent) - count) / WINDOW for agent, count in zip(env.host, counts)]
-    if window_end > first_timeout:
-        env.error(f"the window ended at {window_end}, after the silent period ended at {first_timeout}")
-    for request in waiters:
-        if request is not None and 0 <= request.response_cycle <= window_end:
-            env.error(f"{request.describe()} was answered at {request.response_cycle}, before its snoop could time out")
-    running["on"] = False
-
-    # TIMEOUT AND POISON
-    await answered(env, waiters, SILENT_TIMEOUT + spec.BOUND_BASE)
-    for request, line in zip(waiters, lines):
-        if request is None or request.response_cycle < 0:
-            continue
-        waited = request.response_cycle - snooped[line]
-        if waited < SILENT_TIMEOUT - TIMEOUT_SLACK:
-            env.error(f"{request.describe()} answered {waited} cycles after the snoop, timeout {SILENT_TIMEOUT}")
-    await settled(env)
-    for line in lines[:3]:
-        if not env.store.read(line)[1]:
-            env.error(f"line {line:#x} is not poisoned in memory after its snoop timed out")
-    await check_irq_snoop_timeout(env)
-    worst = [mix.check_latency(window_start, window_end) for mix in mixes]
-
-    # THE SILENT HOST IS OUT OF THE FILTER
-    # The write's line is left out, because its content after the timeout is
-    # not defined.
-    mark = snoop_mark(env)
-    reads = [traffic.read(env, 1, index, shared=True) for index in indices[:3]]
-    for request in reads:
-        env.send(request)
-    await answered(env, reads)
-    late = snoops_since(env, mark)
-    if late[0] or late[1]:
-        env.error(f"reads of the timed-out lines snooped again ({len(late[0])} to h0, {len(late[1])} to h1)")
-
-    env.log.info(
-        "silent holder: %.3f and %.3f messages per cycle on h0 and h1, worst private latency %s",
-        rates[0], rates[1], worst,
-    )  # fmt: skip
-    for host, rate in enumerate(rates):
-        if rate < READ_WRITE_TARGET:
-            env.error(f"h{host} ran at {rate:.3f} messages per cycle during the silent period, target {READ_WRITE_TARGET}")
-    await env.finish("silent_holder_isolated")
+        env.log.info(
+            "silent holder: %.3f and %.3f messages per cycle on h0 and h1, worst private latency %s",
+            rates[0], rates[1], worst,
+        )  # fmt: skip
+        for host, rate in enumerate(rates):
+            if rate < READ_WRITE_TARGET:
+                env.error(f"h{host} ran at {rate:.3f} messages per cycle during the silent period, target {READ_WRITE_TARGET}")
+        await env.finish("silent_holder_isolated")
 
 
 # SNOOP CAP PER HOST
@@ -549,138 +557,148 @@ def most_outstanding(env, agent, timeout):
 
 
 @for_build(FULL_SIZE)
-async def test_snoop_cap_per_host(dut):
+class test_snoop_cap_per_host(IsolationTest):
     """Host 0 is silent on more lines than it may have snoops outstanding.
     Host 1's lines still get their snoops and complete before any of host 0's
     snoops time out."""
-    env = await start(dut, 300_000)
-    await env.set_snoop_timeout(CAP_TIMEOUT)
-    cocotb.start_soon(env.log_drainer(256))
-    silent, answering = env.host
-    answering.config.snoop_delay_max = 20
-    rng = env.rng
-    silent_indices = [CAP_SILENT_BASE + offset for offset in range(CAP_SILENT_LINES)]
-    answered_indices = [CAP_ANSWERED_BASE + offset for offset in range(CAP_ANSWERED_LINES)]
-    silent_lines = await hold_lines(env, 0, silent_indices)
-    answered_lines = await hold_lines(env, 1, answered_indices)
-    for line in silent_lines:
-        silent.silence(line)
 
-    # HOST 0 FILLS ITS SHARE OF SNOOPS
-    makers = (
-        lambda index: traffic.read(env, 1, index, shared=True),
-        lambda index: traffic.random_atomic(env, rng, 1, index, shared=True),
-        lambda index: traffic.write(env, 1, index, rng.getrandbits(spec.LINE_BITS), shared=True),
-    )
-    waiters = []
-    for position, index in enumerate(silent_indices):
-        if position % 4 == 3:
-            waiters.append(answering.read_exclusive(env.host_address(1, index, shared=True)))
-        else:
-            request = makers[position % 4](index)
+    watchdog_cycles = 300_000
+
+    async def scenario(self, env):
+        dut = env.dut
+        env.require_commit_monitor()
+        await env.set_snoop_timeout(CAP_TIMEOUT)
+        cocotb.start_soon(env.log_drainer(256))
+        silent, answering = env.host
+        answering.config.snoop_delay_max = 20
+        rng = env.rng
+        silent_indices = [CAP_SILENT_BASE + offset for offset in range(CAP_SILENT_LINES)]
+        answered_indices = [CAP_ANSWERED_BASE + offset for offset in range(CAP_ANSWERED_LINES)]
+        silent_lines = await hold_lines(env, 0, silent_indices)
+        answered_lines = await hold_lines(env, 1, answered_indices)
+        for line in silent_lines:
+            silent.silence(line)
+
+        # HOST 0 FILLS ITS SHARE OF SNOOPS
+        makers = (
+            lambda index: traffic.read(env, 1, index, shared=True),
+            lambda index: traffic.random_atomic(env, rng, 1, index, shared=True),
+            lambda index: traffic.write(env, 1, index, rng.getrandbits(spec.LINE_BITS), shared=True),
+        )
+        waiters = []
+        for position, index in enumerate(silent_indices):
+            if position % 4 == 3:
+                waiters.append(answering.read_exclusive(env.host_address(1, index, shared=True)))
+            else:
+                request = makers[position % 4](index)
+                env.send(request)
+                waiters.append(request)
+        # Wait for the snoops to stop coming, well inside the timeout
+        give_up = env.cycle + CAP_TIMEOUT // 2
+        still = 0
+        last = 0
+        while still < CAP_SETTLE and env.cycle < give_up:
+            await RisingEdge(dut.clk)
+            count = len(silent.snoops)
+            still = still + 1 if count == last else 0
+            last = count
+        held_back = CAP_SILENT_LINES - len(silent.snoops)
+        if not silent.snoops:
+            env.error("h0 took no snoop of its silent lines")
+            env.check()
+        if held_back <= 0:
+            env.error(f"h0 took all {CAP_SILENT_LINES} snoops at once, so none waited for the cap")
+        first_timeout = min(snoop.cycle for snoop in silent.snoops) + CAP_TIMEOUT - TIMEOUT_SLACK
+
+        # HOST 1'S LINES ARE SNOOPED MEANWHILE
+        mark = snoop_mark(env)
+        requests = []
+        for position, index in enumerate(answered_indices):
+            kind = position % 4
+            if kind == 0:
+                requests.append(silent.read_exclusive(env.host_address(0, index, shared=True)))
+                continue
+            if kind == 1:
+                request = traffic.random_atomic(env, rng, 0, index, shared=True)
+            elif kind == 2:
+                request = traffic.write(env, 0, index, rng.getrandbits(spec.LINE_BITS), shared=True)
+            else:
+                request = traffic.read(env, 0, index, shared=True)
             env.send(request)
-            waiters.append(request)
-    # Wait for the snoops to stop coming, well inside the timeout
-    give_up = env.cycle + CAP_TIMEOUT // 2
-    still = 0
-    last = 0
-    while still < CAP_SETTLE and env.cycle < give_up:
-        await RisingEdge(dut.clk)
-        count = len(silent.snoops)
-        still = still + 1 if count == last else 0
-        last = count
-    held_back = CAP_SILENT_LINES - len(silent.snoops)
-    if not silent.snoops:
-        env.error("h0 took no snoop of its silent lines")
-        env.check()
-    if held_back <= 0:
-        env.error(f"h0 took all {CAP_SILENT_LINES} snoops at once, so none waited for the cap")
-    first_timeout = min(snoop.cycle for snoop in silent.snoops) + CAP_TIMEOUT - TIMEOUT_SLACK
+            requests.append(request)
+        await answered(env, requests, max(first_timeout - env.cycle, 1))
+        for request in requests:
+            if request is None or 0 <= request.response_cycle < first_timeout:
+                continue
+            env.error(f"{request.describe()} was not answered before h0's first snoop could time out at {first_timeout}")
+        taken = {snoop.line for snoop in snoops_since(env, mark)[1]}
+        for line in answered_lines:
+            if line not in taken:
+                env.error(f"h1 took no INV of line {line:#x}, which h0 requested")
+        latencies = [
+            request.response_cycle - request.accept_cycle
+            for request in requests
+            if request is not None and request.response_cycle >= 0
+        ]
 
-    # HOST 1'S LINES ARE SNOOPED MEANWHILE
-    mark = snoop_mark(env)
-    requests = []
-    for position, index in enumerate(answered_indices):
-        kind = position % 4
-        if kind == 0:
-            requests.append(silent.read_exclusive(env.host_address(0, index, shared=True)))
-            continue
-        if kind == 1:
-            request = traffic.random_atomic(env, rng, 0, index, shared=True)
-        elif kind == 2:
-            request = traffic.write(env, 0, index, rng.getrandbits(spec.LINE_BITS), shared=True)
-        else:
-            request = traffic.read(env, 0, index, shared=True)
-        env.send(request)
-        requests.append(request)
-    await answered(env, requests, max(first_timeout - env.cycle, 1))
-    for request in requests:
-        if request is None or 0 <= request.response_cycle < first_timeout:
-            continue
-        env.error(f"{request.describe()} was not answered before h0's first snoop could time out at {first_timeout}")
-    taken = {snoop.line for snoop in snoops_since(env, mark)[1]}
-    for line in answered_lines:
-        if line not in taken:
-            env.error(f"h1 took no INV of line {line:#x}, which h0 requested")
-    latencies = [
-        request.response_cycle - request.accept_cycle
-        for request in requests
-        if request is not None and request.response_cycle >= 0
-    ]
-
-    # THE HELD-BACK SNOOPS GO ONCE SLOTS FREE
-    await answered(env, waiters, 3 * CAP_TIMEOUT + spec.BOUND_BASE)
-    peak = [most_outstanding(env, agent, CAP_TIMEOUT) for agent in env.host]
-    snooped = {snoop.line for snoop in silent.snoops}
-    for line in silent_lines:
-        if line not in snooped:
-            env.error(f"h0 never took an INV of its silent line {line:#x}")
-    env.log.info(
-        "snoop cap: %d of %d snoops to h0 went first, %d waited, peaks %s, h1 requests answered after %s cycles",
-        CAP_SILENT_LINES - held_back, CAP_SILENT_LINES, held_back, peak, latencies,
-    )  # fmt: skip
-    await env.finish("snoop_cap_per_host")
+        # THE HELD-BACK SNOOPS GO ONCE SLOTS FREE
+        await answered(env, waiters, 3 * CAP_TIMEOUT + spec.BOUND_BASE)
+        peak = [most_outstanding(env, agent, CAP_TIMEOUT) for agent in env.host]
+        snooped = {snoop.line for snoop in silent.snoops}
+        for line in silent_lines:
+            if line not in snooped:
+                env.error(f"h0 never took an INV of its silent line {line:#x}")
+        env.log.info(
+            "snoop cap: %d of %d snoops to h0 went first, %d waited, peaks %s, h1 requests answered after %s cycles",
+            CAP_SILENT_LINES - held_back, CAP_SILENT_LINES, held_back, peak, latencies,
+        )  # fmt: skip
+        await env.finish("snoop_cap_per_host")
 
 
 # QUOTAS
 @for_build(FULL_FILTER)
-async def test_quota_max(dut):
+class test_quota_max(IsolationTest):
     """A lane holds at most QUOTA_MAX entries and stalls only itself, and
     raising the quota lets it go on to the new limit."""
-    env = await start(dut, 200_000, coherent=False)
-    trackers = env.trackers
-    limit = trackers // 4
-    raised = limit + trackers // 16
-    others = trackers // 8
-    pools = [LinePool(env, host) for host in (0, 1)]
-    stall = MemoryStall(env)
-    for limited in (0, 1):
-        other = 1 - limited
-        what = f"QUOTA_MAX_{limited} = {limit}"
-        await env.registers.write(QUOTA_MAX[limited], limit)
-        stall.hold()
-        mine = flood(env, pools[limited], raised + spec.INBOUND_CREDITS)
-        (count,) = await allocation_settles(env, [mine], what)
-        if count != limit:
-            env.error(f"{what}: lane {limited} allocated {count} entries")
 
-        theirs = flood(env, pools[other], others)
-        count, their_count = await allocation_settles(env, [mine, theirs], what)
-        if their_count != others:
-            env.error(f"{what}: lane {other} allocated {their_count} of {others} requests beside a lane at its quota")
-        if count != limit:
-            env.error(f"{what}: lane {limited} holds {count} entries after the other lane allocated")
+    watchdog_cycles = 200_000
+    bench_options = {"coherent": False}
 
-        await env.registers.write(QUOTA_MAX[limited], raised)
-        count, their_count = await allocation_settles(env, [mine, theirs], f"QUOTA_MAX_{limited} = {raised}")
-        if count != raised:
-            env.error(f"QUOTA_MAX_{limited} raised to {raised}: lane {limited} holds {count} entries")
-        check_saturated(env, mine, count, what)
-        check_held_back(env, [mine, theirs], what)
-        env.log.info("%s: lane %d held %d, then %d once raised, lane %d took %d", what, limited, limit, count, other, their_count)
-        await drain(env, stall)
-        await env.registers.write(QUOTA_MAX[limited], trackers)
-    await env.finish("quota_max")
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        trackers = env.trackers
+        limit = trackers // 4
+        raised = limit + trackers // 16
+        others = trackers // 8
+        pools = [LinePool(env, host) for host in (0, 1)]
+        stall = MemoryStall(env)
+        for limited in (0, 1):
+            other = 1 - limited
+            what = f"QUOTA_MAX_{limited} = {limit}"
+            await env.registers.write(QUOTA_MAX[limited], limit)
+            stall.hold()
+            mine = flood(env, pools[limited], raised + spec.INBOUND_CREDITS)
+            (count,) = await allocation_settles(env, [mine], what)
+            if count != limit:
+                env.error(f"{what}: lane {limited} allocated {count} entries")
+
+            theirs = flood(env, pools[other], others)
+            count, their_count = await allocation_settles(env, [mine, theirs], what)
+            if their_count != others:
+                env.error(f"{what}: lane {other} allocated {their_count} of {others} requests beside a lane at its quota")
+            if count != limit:
+                env.error(f"{what}: lane {limited} holds {count} entries after the other lane allocated")
+
+            await env.registers.write(QUOTA_MAX[limited], raised)
+            count, their_count = await allocation_settles(env, [mine, theirs], f"QUOTA_MAX_{limited} = {raised}")
+            if count != raised:
+                env.error(f"QUOTA_MAX_{limited} raised to {raised}: lane {limited} holds {count} entries")
+            check_saturated(env, mine, count, what)
+            check_held_back(env, [mine, theirs], what)
+            env.log.info("%s: lane %d held %d, then %d once raised, lane %d took %d", what, limited, limit, count, other, their_count)
+            await drain(env, stall)
+            await env.registers.write(QUOTA_MAX[limited], trackers)
+        await env.finish("quota_max")
 
 
 async def fill_phase(env, stall, pools, kept, early, late, what):
@@ -705,100 +723,109 @@ async def fill_phase(env, stall, pools, kept, early, late, what):
 
 
 @for_build(FULL_FILTER)
-async def test_quota_min(dut):
+class test_quota_min(IsolationTest):
     """QUOTA_MIN keeps entries for its lane that the other lane cannot take.
     Entries the lane already holds count against what is kept."""
-    env = await start(dut, 300_000, coherent=False)
-    trackers = env.trackers
-    kept_entries = trackers // 8
-    early = kept_entries // 2
-    extra = 4
-    pools = [LinePool(env, host) for host in (0, 1)]
-    stall = MemoryStall(env)
-    for kept in (0, 1):
-        other = 1 - kept
-        what = f"lane {kept} with QUOTA_MIN 0"
-        held, base = await fill_phase(env, stall, pools, kept, early, extra, what)
-        if held != early:
-            env.error(
-                f"{what}: lane {kept} reached {held} entries after lane {other} had stopped, "
-                f"with no entry freed since, expected {early}"
-            )
 
-        await env.registers.write(QUOTA_MIN[kept], kept_entries)
-        what = f"QUOTA_MIN_{kept} = {kept_entries}"
-        held, filled = await fill_phase(env, stall, pools, kept, early, kept_entries - early + extra, what)
-        if base - filled != kept_entries - early:
-            env.error(
-                f"{what}: lane {other} took {filled} entries, {base} without the quota, "
-                f"so {base - filled} were kept where {kept_entries - early} are due"
-            )
-        if held != kept_entries:
-            env.error(f"{what}: lane {kept} reached {held} entries beside a full lane {other}, expected {kept_entries}")
-        env.log.info("%s: lane %d took %d (%d without it), lane %d reached %d", what, other, filled, base, kept, held)
-        await env.registers.write(QUOTA_MIN[kept], 0)
-    await env.finish("quota_min")
+    watchdog_cycles = 300_000
+    bench_options = {"coherent": False}
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        trackers = env.trackers
+        kept_entries = trackers // 8
+        early = kept_entries // 2
+        extra = 4
+        pools = [LinePool(env, host) for host in (0, 1)]
+        stall = MemoryStall(env)
+        for kept in (0, 1):
+            other = 1 - kept
+            what = f"lane {kept} with QUOTA_MIN 0"
+            held, base = await fill_phase(env, stall, pools, kept, early, extra, what)
+            if held != early:
+                env.error(
+                    f"{what}: lane {kept} reached {held} entries after lane {other} had stopped, "
+                    f"with no entry freed since, expected {early}"
+                )
+
+            await env.registers.write(QUOTA_MIN[kept], kept_entries)
+            what = f"QUOTA_MIN_{kept} = {kept_entries}"
+            held, filled = await fill_phase(env, stall, pools, kept, early, kept_entries - early + extra, what)
+            if base - filled != kept_entries - early:
+                env.error(
+                    f"{what}: lane {other} took {filled} entries, {base} without the quota, "
+                    f"so {base - filled} were kept where {kept_entries - early} are due"
+                )
+            if held != kept_entries:
+                env.error(f"{what}: lane {kept} reached {held} entries beside a full lane {other}, expected {kept_entries}")
+            env.log.info("%s: lane %d took %d (%d without it), lane %d reached %d", what, other, filled, base, kept, held)
+            await env.registers.write(QUOTA_MIN[kept], 0)
+        await env.finish("quota_min")
 
 
 @for_build(FULL_FILTER)
-async def test_int_reserve(dut):
+class test_int_reserve(IsolationTest):
     """The lanes leave INT_RESERVE entries free, and a filter recall still runs
     while they hold every other entry."""
-    env = await start(dut, 300_000)
-    trackers = env.trackers
-    pools = [LinePool(env, host) for host in (0, 1)]
-    stall = MemoryStall(env)
-    reserves = (INT_RESERVE_RESET, INT_RESERVE_RESET + trackers // 8)
-    filled = []
-    for reserve in reserves:
-        what = f"INT_RESERVE = {reserve}"
-        await env.registers.write(spec.REG_INT_RESERVE, reserve)
-        held, count = await fill_phase(env, stall, pools, 0, 0, 4, what)
-        if held:
-            env.error(f"{what}: lane 0 allocated {held} entries after lane 1 had stopped, with no entry freed since")
-        if count > trackers - reserve:
-            env.error(f"{what}: lane 1 took {count} of {trackers} entries")
-        filled.append(count)
-    if filled[0] - filled[1] != reserves[1] - reserves[0]:
-        env.error(
-            f"lane 1 took {filled[0]} entries with INT_RESERVE {reserves[0]} and {filled[1]} with "
-            f"{reserves[1]}, a difference of {filled[0] - filled[1]}"
-        )
 
-    # A RECALL NEEDS AN INTERNAL ENTRY
-    # Host 0 fills one filter set with lines of memory channel 1, and lane 1
-    # leaves one entry above the reserve with reads held on channel 0.
-    holder = env.host[0]
-    first = next(index for index in range(env.filter_sets) if spec.mem_channel(index) == 1)
-    indices = [first + way * env.filter_sets for way in range(spec.FILTER_WAYS + 1)]
-    requests = [holder.read_exclusive(env.host_address(0, index)) for index in indices[:-1]]
-    await answered(env, requests)
-    await env.wait_quiet()
-    for index in indices[:-1]:
-        line = holder.dpa_line(env.host_address(0, index))
-        if holder.state(line) == STATE_E and env.rng.random() < 0.5:
-            holder.modify(line)
-    held_lines = {holder.dpa_line(env.host_address(0, index)) for index in indices[:-1]}
+    watchdog_cycles = 300_000
 
-    channel = MemoryStall(env, channels=(0,))
-    channel.hold()
-    bulk = flood(env, pools[1], filled[1] - 1, channel=0)
-    (count,) = await allocation_settles(env, [bulk], "lane 1 below the reserve")
-    if count != filled[1] - 1:
-        env.error(f"lane 1 allocated {count} of {filled[1] - 1} requests")
-    mark = snoop_mark(env)
-    request = holder.read_exclusive(env.host_address(0, indices[-1]))
-    await answered(env, [request], ANSWER_LIMIT // 4)
-    recalls = [snoop for snoop in snoops_since(env, mark)[0] if snoop.line in held_lines]
-    if not recalls:
-        env.error("no recall snoop for the full set while the lanes held the tracker")
-    if request is not None and request.response_cycle >= 0 and holder.state(holder.dpa_line(request.addr)) != STATE_E:
-        env.error(f"{request.describe()} answered without GrantE")
-    check_held_back(env, [bulk], "lane 1 on the held channel")
-    env.log.info("INT_RESERVE: lane 1 took %s, the recall went with %d snoops", filled, len(recalls))
-    await drain(env, channel)
-    await env.registers.write(spec.REG_INT_RESERVE, INT_RESERVE_RESET)
-    await env.finish("int_reserve")
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        trackers = env.trackers
+        pools = [LinePool(env, host) for host in (0, 1)]
+        stall = MemoryStall(env)
+        reserves = (INT_RESERVE_RESET, INT_RESERVE_RESET + trackers // 8)
+        filled = []
+        for reserve in reserves:
+            what = f"INT_RESERVE = {reserve}"
+            await env.registers.write(spec.REG_INT_RESERVE, reserve)
+            held, count = await fill_phase(env, stall, pools, 0, 0, 4, what)
+            if held:
+                env.error(f"{what}: lane 0 allocated {held} entries after lane 1 had stopped, with no entry freed since")
+            if count > trackers - reserve:
+                env.error(f"{what}: lane 1 took {count} of {trackers} entries")
+            filled.append(count)
+        if filled[0] - filled[1] != reserves[1] - reserves[0]:
+            env.error(
+                f"lane 1 took {filled[0]} entries with INT_RESERVE {reserves[0]} and {filled[1]} with "
+                f"{reserves[1]}, a difference of {filled[0] - filled[1]}"
+            )
+
+        # A RECALL NEEDS AN INTERNAL ENTRY
+        # Host 0 fills one filter set with lines of memory channel 1, and lane 1
+        # leaves one entry above the reserve with reads held on channel 0.
+        holder = env.host[0]
+        first = next(index for index in range(env.filter_sets) if spec.mem_channel(index) == 1)
+        indices = [first + way * env.filter_sets for way in range(spec.FILTER_WAYS + 1)]
+        requests = [holder.read_exclusive(env.host_address(0, index)) for index in indices[:-1]]
+        await answered(env, requests)
+        await env.wait_quiet()
+        for index in indices[:-1]:
+            line = holder.dpa_line(env.host_address(0, index))
+            if holder.state(line) == STATE_E and env.rng.random() < 0.5:
+                holder.modify(line)
+        held_lines = {holder.dpa_line(env.host_address(0, index)) for index in indices[:-1]}
+
+        channel = MemoryStall(env, channels=(0,))
+        channel.hold()
+        bulk = flood(env, pools[1], filled[1] - 1, channel=0)
+        (count,) = await allocation_settles(env, [bulk], "lane 1 below the reserve")
+        if count != filled[1] - 1:
+            env.error(f"lane 1 allocated {count} of {filled[1] - 1} requests")
+        mark = snoop_mark(env)
+        request = holder.read_exclusive(env.host_address(0, indices[-1]))
+        await answered(env, [request], ANSWER_LIMIT // 4)
+        recalls = [snoop for snoop in snoops_since(env, mark)[0] if snoop.line in held_lines]
+        if not recalls:
+            env.error("no recall snoop for the full set while the lanes held the tracker")
+        if request is not None and request.response_cycle >= 0 and holder.state(holder.dpa_line(request.addr)) != STATE_E:
+            env.error(f"{request.describe()} answered without GrantE")
+        check_held_back(env, [bulk], "lane 1 on the held channel")
+        env.log.info("INT_RESERVE: lane 1 took %s, the recall went with %d snoops", filled, len(recalls))
+        await drain(env, channel)
+        await env.registers.write(spec.REG_INT_RESERVE, INT_RESERVE_RESET)
+        await env.finish("int_reserve")
 
 
 # PARTITIONS
@@ -850,78 +877,82 @@ def check_snoop_classes(env, snoops, allowed, what):
 
 
 @for_build(FILTER_SETS == PARTITION_SETS)
-async def test_partitions(dut):
+class test_partitions(IsolationTest):
     """With disjoint way masks, host 0's cacheable footprint recalls only its
     own lines, and shared-window lines contend only among themselves."""
-    env = await start(dut, 1_000_000)
-    if env.filter_sets != PARTITION_SETS:
-        env.error(f"the partition test needs FILTER_SETS = {PARTITION_SETS}, the build has {env.filter_sets}")
-        env.check()
-    for klass, mask in PARTITIONS.items():
-        await env.set_partition(klass, mask)
-    cocotb.start_soon(env.log_drainer(512))
-    for agent in env.host:
-        agent.config.snoop_delay_max = 20
-    sets = env.filter_sets
 
-    # HOST 1 FILLS ITS PARTITION AND HALF THE SHARED ONE
-    own = [(index + sets * way, False) for way in range(HOST1_PRIVATE_PER_SET) for index in range(sets)]
-    shared = [(index + sets * way, True) for way in range(HOST1_SHARED_PER_SET) for index in range(sets)]
-    mark = snoop_mark(env)
-    await sweep(env, 1, own + shared)
-    first = snoops_since(env, mark)
-    if first[0] or first[1]:
-        env.error(f"{len(first[0]) + len(first[1])} snoops while every line had a free way of its partition")
-    kept = set(env.host[1].cache.held())
-    if len(kept) != len(own) + len(shared):
-        env.error(f"h1 holds {len(kept)} of the {len(own) + len(shared)} lines it read")
+    watchdog_cycles = 1_000_000
 
-    # HOST 0 OVERFLOWS ITS OWN WAYS
-    footprint = [(index + sets * way, False) for way in range(HOST0_PRIVATE_PER_SET) for index in range(sets)]
-    mark = snoop_mark(env)
-    await sweep(env, 0, footprint)
-    recalls = snoops_since(env, mark)
-    check_snoop_classes(env, recalls, {(0, 0)}, "host 0's footprint")
-    per_set = held_per_set(env, 0, 0)
-    for index in range(sets):
-        if per_set.get(index, 0) != ways(PARTITIONS[0]):
-            env.error(f"h0 holds {per_set.get(index, 0)} lines of set {index:#x}, its partition has {ways(PARTITIONS[0])} ways")
-    still = sum(per_set.values())
-    if len(recalls[0]) != len(footprint) - still:
-        env.error(f"h0 took {len(recalls[0])} recall snoops for {len(footprint)} lines, of which it still holds {still}")
-    lost = kept - set(env.host[1].cache.held())
-    if lost:
-        env.error(f"h1 lost {len(lost)} lines while h0 overflowed its partition, such as {min(lost):#x}")
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        if env.filter_sets != PARTITION_SETS:
+            env.error(f"the partition test needs FILTER_SETS = {PARTITION_SETS}, the build has {env.filter_sets}")
+            env.check()
+        for klass, mask in PARTITIONS.items():
+            await env.set_partition(klass, mask)
+        cocotb.start_soon(env.log_drainer(512))
+        for agent in env.host:
+            agent.config.snoop_delay_max = 20
+        sets = env.filter_sets
 
-    # SHARED LINES CONTEND IN THEIR OWN WAYS
-    private_held = [set(agent.cache.held()) for agent in env.host]
-    contention = [
-        (index + sets * way, True)
-        for way in range(HOST1_SHARED_PER_SET, HOST1_SHARED_PER_SET + HOST0_SHARED_PER_SET)
-        for index in range(CONTENTION_SETS)
-    ]
-    mark = snoop_mark(env)
-    await sweep(env, 0, contention)
-    recalls = snoops_since(env, mark)
-    check_snoop_classes(env, recalls, {(0, 2), (1, 2)}, "shared contention")
-    shared_held = {}
-    for host in (0, 1):
-        for index, count in held_per_set(env, host, 2).items():
-            shared_held[index] = shared_held.get(index, 0) + count
-    for index in range(CONTENTION_SETS):
-        if shared_held.get(index, 0) != ways(PARTITIONS[2]):
-            env.error(f"set {index:#x} holds {shared_held.get(index, 0)} shared lines, the partition has {ways(PARTITIONS[2])} ways")
-    wanted = CONTENTION_SETS * (HOST1_SHARED_PER_SET + HOST0_SHARED_PER_SET)
-    holding = sum(shared_held.get(index, 0) for index in range(CONTENTION_SETS))
-    if len(recalls[0]) + len(recalls[1]) != wanted - holding:
-        env.error(f"{len(recalls[0]) + len(recalls[1])} recall snoops for {wanted} shared lines, of which {holding} are held")
-    for host, before in enumerate(private_held):
-        gone = {line for line in before if env.window_class(line) != 2} - set(env.host[host].cache.held())
-        if gone:
-            env.error(f"h{host} lost {len(gone)} private lines to shared contention, such as {min(gone):#x}")
+        # HOST 1 FILLS ITS PARTITION AND HALF THE SHARED ONE
+        own = [(index + sets * way, False) for way in range(HOST1_PRIVATE_PER_SET) for index in range(sets)]
+        shared = [(index + sets * way, True) for way in range(HOST1_SHARED_PER_SET) for index in range(sets)]
+        mark = snoop_mark(env)
+        await sweep(env, 1, own + shared)
+        first = snoops_since(env, mark)
+        if first[0] or first[1]:
+            env.error(f"{len(first[0]) + len(first[1])} snoops while every line had a free way of its partition")
+        kept = set(env.host[1].cache.held())
+        if len(kept) != len(own) + len(shared):
+            env.error(f"h1 holds {len(kept)} of the {len(own) + len(shared)} lines it read")
 
-    env.log.info(
-        "partitions: h0 footprint %d lines, %d held after, shared contention %d snoops",
-        len(footprint), still, len(recalls[0]) + len(recalls[1]),
-    )  # fmt: skip
-    await env.finish("partitions")
+        # HOST 0 OVERFLOWS ITS OWN WAYS
+        footprint = [(index + sets * way, False) for way in range(HOST0_PRIVATE_PER_SET) for index in range(sets)]
+        mark = snoop_mark(env)
+        await sweep(env, 0, footprint)
+        recalls = snoops_since(env, mark)
+        check_snoop_classes(env, recalls, {(0, 0)}, "host 0's footprint")
+        per_set = held_per_set(env, 0, 0)
+        for index in range(sets):
+            if per_set.get(index, 0) != ways(PARTITIONS[0]):
+                env.error(f"h0 holds {per_set.get(index, 0)} lines of set {index:#x}, its partition has {ways(PARTITIONS[0])} ways")
+        still = sum(per_set.values())
+        if len(recalls[0]) != len(footprint) - still:
+            env.error(f"h0 took {len(recalls[0])} recall snoops for {len(footprint)} lines, of which it still holds {still}")
+        lost = kept - set(env.host[1].cache.held())
+        if lost:
+            env.error(f"h1 lost {len(lost)} lines while h0 overflowed its partition, such as {min(lost):#x}")
+
+        # SHARED LINES CONTEND IN THEIR OWN WAYS
+        private_held = [set(agent.cache.held()) for agent in env.host]
+        contention = [
+            (index + sets * way, True)
+            for way in range(HOST1_SHARED_PER_SET, HOST1_SHARED_PER_SET + HOST0_SHARED_PER_SET)
+            for index in range(CONTENTION_SETS)
+        ]
+        mark = snoop_mark(env)
+        await sweep(env, 0, contention)
+        recalls = snoops_since(env, mark)
+        check_snoop_classes(env, recalls, {(0, 2), (1, 2)}, "shared contention")
+        shared_held = {}
+        for host in (0, 1):
+            for index, count in held_per_set(env, host, 2).items():
+                shared_held[index] = shared_held.get(index, 0) + count
+        for index in range(CONTENTION_SETS):
+            if shared_held.get(index, 0) != ways(PARTITIONS[2]):
+                env.error(f"set {index:#x} holds {shared_held.get(index, 0)} shared lines, the partition has {ways(PARTITIONS[2])} ways")
+        wanted = CONTENTION_SETS * (HOST1_SHARED_PER_SET + HOST0_SHARED_PER_SET)
+        holding = sum(shared_held.get(index, 0) for index in range(CONTENTION_SETS))
+        if len(recalls[0]) + len(recalls[1]) != wanted - holding:
+            env.error(f"{len(recalls[0]) + len(recalls[1])} recall snoops for {wanted} shared lines, of which {holding} are held")
+        for host, before in enumerate(private_held):
+            gone = {line for line in before if env.window_class(line) != 2} - set(env.host[host].cache.held())
+            if gone:
+                env.error(f"h{host} lost {len(gone)} private lines to shared contention, such as {min(gone):#x}")
+
+        env.log.info(
+            "partitions: h0 footprint %d lines, %d held after, shared contention %d snoops",
+            len(footprint), still, len(recalls[0]) + len(recalls[1]),
+        )  # fmt: skip
+        await env.finish("partitions")

@@ -1,8 +1,10 @@
 import cocotb
+import pyuvm
 from cocotb.triggers import ClockCycles
 
-from env import DcohEnv, traffic
+from env import traffic
 from env.coverage import sample_memory_fault
+from env.uvm_env import DcohBaseTest
 from model import spec
 
 
@@ -30,99 +32,110 @@ def arm_write(env, line, kind):
     sample_memory_fault(f"write_{kind}")
 
 
-@cocotb.test()
-async def test_read_poison(dut):
+@pyuvm.test()
+class test_read_poison(DcohBaseTest):
     """RUSER poison stored in memory reaches DRS and the log."""
-    env = DcohEnv(dut, watchdog_cycles=40_000)
-    await env.start()
-    env.require_commit_monitor()
-    for index in range(8):
-        poison_in_memory(env, 100 + index)
-        env.send(traffic.read(env, 0, 100 + index))
-        await env.wait_quiet()
-    await env.finish("read_poison")
+
+    watchdog_cycles = 40_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        for index in range(8):
+            poison_in_memory(env, 100 + index)
+            env.send(traffic.read(env, 0, 100 + index))
+            await env.wait_quiet()
+        await env.finish("read_poison")
 
 
-@cocotb.test()
-async def test_atomic_on_poisoned_line(dut):
+@pyuvm.test()
+class test_atomic_on_poisoned_line(DcohBaseTest):
     """An atomic whose read is poisoned returns poison and writes nothing."""
-    env = DcohEnv(dut, watchdog_cycles=40_000)
-    await env.start()
-    env.require_commit_monitor()
-    for index in range(8):
-        line = poison_in_memory(env, 200 + index)
-        writes_before = sum(channel.write_count for channel in env.memory)
-        env.send(traffic.random_atomic(env, env.rng, 0, 200 + index))
-        await env.wait_quiet()
-        if sum(channel.write_count for channel in env.memory) != writes_before:
-            env.error(f"atomic on poisoned line {line:#x} wrote memory")
-    for index in range(4):
-        line = dpa_line(env, 0, 220 + index)
-        arm_read(env, line, "poison")
-        writes_before = sum(channel.write_count for channel in env.memory)
-        env.send(traffic.atomic(env, 0, 220 + index, spec.AMO_ADD, 1, 0, 1))
-        await env.wait_quiet()
-        if sum(channel.write_count for channel in env.memory) != writes_before:
-            env.error(f"atomic on a poisoned read of line {line:#x} wrote memory")
-    await env.finish("atomic_on_poisoned_line")
+
+    watchdog_cycles = 40_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        for index in range(8):
+            line = poison_in_memory(env, 200 + index)
+            writes_before = sum(channel.write_count for channel in env.memory)
+            env.send(traffic.random_atomic(env, env.rng, 0, 200 + index))
+            await env.wait_quiet()
+            if sum(channel.write_count for channel in env.memory) != writes_before:
+                env.error(f"atomic on poisoned line {line:#x} wrote memory")
+        for index in range(4):
+            line = dpa_line(env, 0, 220 + index)
+            arm_read(env, line, "poison")
+            writes_before = sum(channel.write_count for channel in env.memory)
+            env.send(traffic.atomic(env, 0, 220 + index, spec.AMO_ADD, 1, 0, 1))
+            await env.wait_quiet()
+            if sum(channel.write_count for channel in env.memory) != writes_before:
+                env.error(f"atomic on a poisoned read of line {line:#x} wrote memory")
+        await env.finish("atomic_on_poisoned_line")
 
 
-@cocotb.test()
-async def test_write_poison_round_trip(dut):
+@pyuvm.test()
+class test_write_poison_round_trip(DcohBaseTest):
     """Poisoned WR data is stored poisoned, read back poisoned and cleared by a good write."""
-    env = DcohEnv(dut, watchdog_cycles=40_000)
-    await env.start()
-    env.require_commit_monitor()
-    for index in range(4):
-        line = 300 + index
-        env.send(traffic.write(env, 0, line, env.rng.getrandbits(512), poison=True))
-        await env.wait_quiet()
-        env.send(traffic.read(env, 0, line))
-        await env.wait_quiet()
-        env.send(traffic.write(env, 0, line, env.rng.getrandbits(512)))
-        await env.wait_quiet()
-        env.send(traffic.read(env, 0, line))
-        await env.wait_quiet()
-    await env.finish("write_poison_round_trip")
+
+    watchdog_cycles = 40_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        for index in range(4):
+            line = 300 + index
+            env.send(traffic.write(env, 0, line, env.rng.getrandbits(512), poison=True))
+            await env.wait_quiet()
+            env.send(traffic.read(env, 0, line))
+            await env.wait_quiet()
+            env.send(traffic.write(env, 0, line, env.rng.getrandbits(512)))
+            await env.wait_quiet()
+            env.send(traffic.read(env, 0, line))
+            await env.wait_quiet()
+        await env.finish("write_poison_round_trip")
 
 
-@cocotb.test()
-async def test_slverr_decerr(dut):
+@pyuvm.test()
+class test_slverr_decerr(DcohBaseTest):
     """Read errors poison the DRS, write errors are logged and keep CMP."""
-    env = DcohEnv(dut, watchdog_cycles=60_000)
-    await env.start()
-    env.require_commit_monitor()
-    for index, kind in enumerate(("slverr", "decerr", "slverr", "decerr")):
-        line_index = 400 + index
-        line = dpa_line(env, 0, line_index)
-        arm_read(env, line, kind)
-        env.send(traffic.read(env, 0, line_index))
-        await env.wait_quiet()
-        arm_read(env, line, kind)
-        env.send(traffic.atomic(env, 0, line_index, spec.AMO_SWAP, 0, 4, 7))
-        await env.wait_quiet()
-        arm_write(env, line, kind)
-        env.send(traffic.write(env, 0, line_index, env.rng.getrandbits(512)))
-        await env.wait_quiet()
-    await env.finish("slverr_decerr")
+
+    watchdog_cycles = 60_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        for index, kind in enumerate(("slverr", "decerr", "slverr", "decerr")):
+            line_index = 400 + index
+            line = dpa_line(env, 0, line_index)
+            arm_read(env, line, kind)
+            env.send(traffic.read(env, 0, line_index))
+            await env.wait_quiet()
+            arm_read(env, line, kind)
+            env.send(traffic.atomic(env, 0, line_index, spec.AMO_SWAP, 0, 4, 7))
+            await env.wait_quiet()
+            arm_write(env, line, kind)
+            env.send(traffic.write(env, 0, line_index, env.rng.getrandbits(512)))
+            await env.wait_quiet()
+        await env.finish("slverr_decerr")
 
 
-@cocotb.test()
-async def test_memory_stalls(dut):
+@pyuvm.test()
+class test_memory_stalls(DcohBaseTest):
     """R and B held back for long stretches under random traffic."""
-    env = DcohEnv(dut, watchdog_cycles=300_000)
-    await env.start()
-    env.require_commit_monitor()
-    env.scoreboard.bound_extra = 20_000
-    generator = traffic.RandomTraffic(env, 0, range(512), mix=(2, 2, 1))
-    sender = cocotb.start_soon(generator.run(3000))
-    for _ in range(6):
-        await ClockCycles(dut.clk, 500)
-        for channel in env.memory:
-            stall = env.rng.randrange(500, 3000)
-            if env.rng.random() < 0.5:
-                channel.config.stall_r_until = env.cycle + stall
-            else:
-                channel.config.stall_b_until = env.cycle + stall
-    await sender
-    await env.finish("memory_stalls")
+
+    watchdog_cycles = 300_000
+
+    async def scenario(self, env):
+        dut = env.dut
+        env.require_commit_monitor()
+        env.scoreboard.bound_extra = 20_000
+        generator = traffic.RandomTraffic(env, 0, range(512), mix=(2, 2, 1))
+        sender = cocotb.start_soon(generator.run(3000))
+        for _ in range(6):
+            await ClockCycles(dut.clk, 500)
+            for channel in env.memory:
+                stall = env.rng.randrange(500, 3000)
+                if env.rng.random() < 0.5:
+                    channel.config.stall_r_until = env.cycle + stall
+                else:
+                    channel.config.stall_b_until = env.cycle + stall
+        await sender
+        await env.finish("memory_stalls")

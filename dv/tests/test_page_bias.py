@@ -1,11 +1,13 @@
 import os
 
 import cocotb
+import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from env import DcohEnv, traffic
+from env import traffic
 from env.env import HOST_WINDOW_BASE, HOST_WINDOW_DPA, PRIVATE_WINDOW_MB
 from env.bias_watch import BiasWatch, held_lines_of_page, snoops_of_page, wait_answered
+from env.uvm_env import DcohBaseTest, ModelOnlyTest
 from model import spec
 from model.bias import DETECTOR_PAGES, FILL_BUFFERS, PAGES_PER_TABLE_LINE, BiasModel, page_of_line
 from model.reference import DcohModel, Request
@@ -27,6 +29,8 @@ POISON_PAGES = (0x1C0, 0x200, 0x240)
 R1_PAGE = 0x280
 S3_PAGE = 0x2C0
 S5_PAGE = 0x300
+PAIR_PAGE = 0x3C0
+POISON_CHAIN_PAGE = 0x3E0
 SHORT_PAGE = 0x800
 CROWD_PAGE = 0x900
 FILL_PAGES = range(0x400, 0x400 + 3 * FILL_BUFFERS * PAGES_PER_TABLE_LINE, PAGES_PER_TABLE_LINE)
@@ -46,6 +50,8 @@ HOT_ATOMIC_WEIGHT = 12
 CLEAR_MIX_MESSAGES = 800
 S5_WAITERS = 40
 S5_LINES = 4
+PAIR_DELAYS = range(-3, 4)
+POISON_CHAIN_DELAYS = range(56, 88, 2)
 
 # RATES
 RATE_WINDOW = 8192
@@ -56,22 +62,18 @@ SAME_LINE_ATOMIC_LIMIT = 0.49
 
 
 # JOBS
-# Each job runs one group of tests, named by the BIAS_GROUP define, so that
-# no job runs past a few minutes. Without the define every test is run.
-def _defines():
-    words = os.environ.get("SIM_DEFINES", "").split()
-    return dict(word.partition("=")[::2] for word in words)
-
-
-GROUP = _defines().get("BIAS_GROUP")
+# Each job runs one group of tests, named by BIAS_GROUP in the job's
+# environment, so that no job runs past a few minutes and every job shares
+# one build. Without it every test is run.
+GROUP = os.environ.get("BIAS_GROUP")
 BUILD = "2h" if os.environ.get("SIM_TOPLEVEL", "").endswith("_2h") else "1h"
 
 
 def bias_test(group, builds=("1h", "2h")):
-    def register(function):
+    def register(test):
         if GROUP not in (None, group) or BUILD not in builds:
-            return function
-        return cocotb.test(function)
+            return test
+        return pyuvm.test()(test)
 
     return register
 
@@ -122,13 +124,16 @@ class Page:
         return self.env.host[host].read_exclusive(self.address(host, offset))
 
 
-async def start(dut, watchdog_cycles, coherent=True, threshold=None, window=None, clear=False):
-    env = DcohEnv(dut, watchdog_cycles=watchdog_cycles, coherent=coherent)
-    await env.start(enable=False)
+class BiasTest(DcohBaseTest):
+    start_options = {"enable": False}
+    bench_options = {"coherent": True}
+
+
+async def set_up(env, threshold=None, window=None, clear=False):
     env.require_commit_monitor()
     watch = BiasWatch(env)
     await watch.set_up(threshold=threshold, window=window, clear=clear)
-    return env, watch
+    return watch
 
 
 async def settle(env):
@@ -266,463 +271,636 @@ def check_model_rules():
     bias.apply_flip(flip, 402)
     expect(not bias.missing_flips() and not bias.is_device(1), "page 1 is host-biased again")
 
-    # A failed fill leaves the pages of its line host-biased while cached
+    # A failed fill makes the pages of its line host-biased, and the line is
+    # written back as host bias: zeros in full, no poison
+    full = (1 << PAGES_PER_TABLE_LINE) - 1
     bias.apply_flip(bias.classify_write(line, 1 << 8, False)[0], 500)
     bias.read_failed(line)
-    expect(not bias.is_device(1) and bias.table_byte(1) == 1, "page of a poisoned fill stays host-biased")
+    expect(not bias.is_device(1) and bias.table_byte(1) == 1, "page of a poisoned fill is host-biased before its write back")
+    expect(bias.repair_problem(line, 0, True, full) is not None, "a poisoned write back passes")
+    expect(bias.repair_problem(line, 1 << 8, False, full) is not None, "a write back that keeps a device byte passes")
+    expect(not bias.repair_strobe_allowed(line, full & ~(1 << 1)), "a write back leaves out the byte of a page that did not flip")
+    expect(bias.take_repair(line, 0, False, 510, full), "a full-line write of zeros is not taken as the write back")
+    expect(not bias.repairs_due and bias.table_byte(1) == 0, "the write back leaves the byte of page 1 at 1")
     bias.configure(size_mb=2)
     bias.configure(size_mb=1)
-    expect(bias.is_device(1), "an emptied cache reads the table again")
+    expect(not bias.is_device(1), "a table line read after its write back says device")
+
+    # A page that flips while the write back waits keeps the byte of its flip
+    bias.apply_flip(bias.classify_write(line, 1 << 8, False)[0], 600)
+    bias.read_failed(line)
+    for cycle in range(THRESHOLD):
+        bias.count_atomic(2, 700 + cycle)
+    flip, problem = bias.classify_write(line, (1 << 8) | (1 << 16), False)
+    expect(problem is None and flip.page == 2 and flip.to_device, "flip of page 2 in a line whose read failed")
+    bias.apply_flip(flip, 720)
+    expect(bias.is_device(2) and not bias.is_device(1), "page 2 flipped after the failed read is not device-biased")
+    left_out = full & ~(1 << 2)
+    expect(bias.repair_strobe_allowed(line, left_out), "the write back may not leave out the byte of a flipped page")
+    expect(bias.take_repair(line, 1 << 16, False, 730, left_out), "a write back without the flipped byte is refused")
+    expect(bias.is_device(2) and bias.table_byte(2) == 1 and bias.table_byte(1) == 0, "the write back undid the flip of page 2")
+    bias.configure(size_mb=2)
+    bias.configure(size_mb=1)
+    expect(bias.is_device(2) and not bias.is_device(1), "the table line read again lost the flip of page 2")
     return problems
 
 
 @bias_test("flip")
-async def test_model_bias_rules(dut):
+class test_model_bias_rules(ModelOnlyTest):
     """The model's bias table, detector and flip rules on hand-made cases."""
-    problems = check_model_rules()
-    assert not problems, "; ".join(problems)
+
+    async def scenario(self, env):
+        problems = check_model_rules()
+        assert not problems, "; ".join(problems)
 
 
 # USE CASE
 @bias_test("flip")
-async def test_flip_to_device_and_back(dut):
+class test_flip_to_device_and_back(BiasTest):
     """Sixteen atomics flip a page with held lines to device bias, with more
     atomics queued to other lines of the page, and an RD_S flips it back
     while atomics to other lines are in flight."""
-    env, watch = await start(dut, 300_000)
-    page = Page(env, FLIP_PAGE, shared=env.two_hosts)
-    holders = [0, 1] if env.two_hosts else [0]
-    await acquire(env, page, 0, [0, 2])
-    await acquire(env, page, holders[-1], [1], exclusive=False)
-    await acquire(env, page, 0, [3], modify=False)
-    held = {agent.host: held_lines_of_page(agent, page.dpa_page) for agent in env.host}
-    snoops_before = [len(agent.snoops) for agent in env.host]
 
-    requests = []
-    for offset in range(THRESHOLD + 16):
-        requests.append(page.atomic(holders[offset % len(holders)], 8 + offset, operand=offset + 1))
-    await wait_answered(env, requests)
-    await settle(env)
-    expect_flips(env, watch, True, [page])
-    expect_byte(env, watch, page, 1)
-    await expect_count(env, watch, 1, "after the flip to device bias")
-    for agent in env.host:
-        if held_lines_of_page(agent, page.dpa_page):
-            env.error(f"h{agent.host} still holds lines of page {page.dpa_page:#x} after its flip")
-        snooped = {snoop.line for snoop in snoops_of_page(agent, page.dpa_page, snoops_before[agent.host])}
-        if not set(held[agent.host]) <= snooped:
-            env.error(f"h{agent.host}: held lines {held[agent.host]} of the page, INVs only for {sorted(snooped)}")
+    watchdog_cycles = 300_000
 
-    # Device bias: atomics make no filter pass, so no snoop of the page
-    snoops_before = [len(agent.snoops) for agent in env.host]
-    requests = [page.atomic(0, 40 + offset) for offset in range(8)]
-    await wait_answered(env, requests)
-    for agent in env.host:
-        if snoops_of_page(agent, page.dpa_page, snoops_before[agent.host]):
-            env.error(f"h{agent.host} snooped for a device-biased page")
+    async def scenario(self, env):
+        watch = await set_up(env)
+        page = Page(env, FLIP_PAGE, shared=env.two_hosts)
+        holders = [0, 1] if env.two_hosts else [0]
+        await acquire(env, page, 0, [0, 2])
+        await acquire(env, page, holders[-1], [1], exclusive=False)
+        await acquire(env, page, 0, [3], modify=False)
+        held = {agent.host: held_lines_of_page(agent, page.dpa_page) for agent in env.host}
+        snoops_before = [len(agent.snoops) for agent in env.host]
 
-    # Back to host bias, with atomics before and after the RD_S
-    requests = [page.atomic(holders[-1], 48 + offset) for offset in range(6)]
-    reader = page.read_shared(0, 0)
-    requests += [page.atomic(holders[-1], 56 + offset) for offset in range(6)]
-    await wait_answered(env, requests + [reader])
-    await settle(env)
-    expect_flips(env, watch, False, [page])
-    expect_byte(env, watch, page, 0)
-    if env.host[0].state(page.line(0)) != "S":
-        env.error(f"h0 holds line {page.line(0):#x} in {env.host[0].state(page.line(0))} after its RD_S")
-    await finish(env, watch, "flip_to_device_and_back", flips=2)
+        requests = []
+        for offset in range(THRESHOLD + 16):
+            requests.append(page.atomic(holders[offset % len(holders)], 8 + offset, operand=offset + 1))
+        await wait_answered(env, requests)
+        await settle(env)
+        expect_flips(env, watch, True, [page])
+        expect_byte(env, watch, page, 1)
+        await expect_count(env, watch, 1, "after the flip to device bias")
+        for agent in env.host:
+            if held_lines_of_page(agent, page.dpa_page):
+                env.error(f"h{agent.host} still holds lines of page {page.dpa_page:#x} after its flip")
+            snooped = {snoop.line for snoop in snoops_of_page(agent, page.dpa_page, snoops_before[agent.host])}
+            if not set(held[agent.host]) <= snooped:
+                env.error(f"h{agent.host}: held lines {held[agent.host]} of the page, INVs only for {sorted(snooped)}")
+
+        # Device bias: atomics make no filter pass, so no snoop of the page
+        snoops_before = [len(agent.snoops) for agent in env.host]
+        requests = [page.atomic(0, 40 + offset) for offset in range(8)]
+        await wait_answered(env, requests)
+        for agent in env.host:
+            if snoops_of_page(agent, page.dpa_page, snoops_before[agent.host]):
+                env.error(f"h{agent.host} snooped for a device-biased page")
+
+        # Back to host bias, with atomics before and after the RD_S
+        requests = [page.atomic(holders[-1], 48 + offset) for offset in range(6)]
+        reader = page.read_shared(0, 0)
+        requests += [page.atomic(holders[-1], 56 + offset) for offset in range(6)]
+        await wait_answered(env, requests + [reader])
+        await settle(env)
+        expect_flips(env, watch, False, [page])
+        expect_byte(env, watch, page, 0)
+        if env.host[0].state(page.line(0)) != "S":
+            env.error(f"h0 holds line {page.line(0):#x} in {env.host[0].state(page.line(0))} after its RD_S")
+        await finish(env, watch, "flip_to_device_and_back", flips=2)
 
 
 @bias_test("flip")
-async def test_flip_races_dirty_eviction(dut):
+class test_flip_races_dirty_eviction(BiasTest):
     """The host writes back a modified line of a page while the page flips to
     device bias: just ahead of the INV answer, and at offsets around the
     allocation of the atomic that reaches the threshold."""
-    env, watch = await start(dut, 400_000)
-    agent = env.host[0]
-    pages = []
-    for round_index, offset in enumerate(RACE_OFFSETS):
-        page = Page(env, RACE_PAGE + round_index * PAGES_PER_TABLE_LINE)
-        pages.append(page)
-        await acquire(env, page, 0, [0, 1, 2])
-        agent.cross_next_snoop(page.line(0))
-        atomics = [page.atomic(0, 8 + index) for index in range(THRESHOLD - 1)]
-        if offset < 0:
-            await ClockCycles(env.dut.clk, -offset)
-            evictions = [agent.evict(page.line(1))]
-            last = page.atomic(0, 8 + THRESHOLD)
-        else:
-            last = page.atomic(0, 8 + THRESHOLD)
-            while last.accept_cycle < 0:
-                await RisingEdge(env.dut.clk)
-            await ClockCycles(env.dut.clk, offset + 1)
-            evictions = [agent.evict(page.line(1)), agent.evict(page.line(2))]
-        if None in evictions:
-            env.error(f"round {round_index}: the host could not write back its line")
-        await wait_answered(env, atomics + [last] + evictions)
-        await settle(env)
-        agent.cross_plan.discard(page.line(0))
-        if held_lines_of_page(agent, page.dpa_page):
-            env.error(f"round {round_index}: h0 still holds lines of page {page.dpa_page:#x}")
-        expect_byte(env, watch, page, 1)
-    expect_flips(env, watch, True, pages)
-    crossed = sum(1 for snoop in agent.snoops if snoop.crossed)
-    if not crossed:
-        env.error("no writeback crossed a flip's INV")
-    await finish(env, watch, "flip_races_dirty_eviction", flips=len(pages))
+
+    watchdog_cycles = 400_000
+
+    async def scenario(self, env):
+        watch = await set_up(env)
+        agent = env.host[0]
+        pages = []
+        for round_index, offset in enumerate(RACE_OFFSETS):
+            page = Page(env, RACE_PAGE + round_index * PAGES_PER_TABLE_LINE)
+            pages.append(page)
+            await acquire(env, page, 0, [0, 1, 2])
+            agent.cross_next_snoop(page.line(0))
+            atomics = [page.atomic(0, 8 + index) for index in range(THRESHOLD - 1)]
+            if offset < 0:
+                await ClockCycles(env.dut.clk, -offset)
+                evictions = [agent.evict(page.line(1))]
+                last = page.atomic(0, 8 + THRESHOLD)
+            else:
+                last = page.atomic(0, 8 + THRESHOLD)
+                while last.accept_cycle < 0:
+                    await RisingEdge(env.dut.clk)
+                await ClockCycles(env.dut.clk, offset + 1)
+                evictions = [agent.evict(page.line(1)), agent.evict(page.line(2))]
+            if None in evictions:
+                env.error(f"round {round_index}: the host could not write back its line")
+            await wait_answered(env, atomics + [last] + evictions)
+            await settle(env)
+            agent.cross_plan.discard(page.line(0))
+            if held_lines_of_page(agent, page.dpa_page):
+                env.error(f"round {round_index}: h0 still holds lines of page {page.dpa_page:#x}")
+            expect_byte(env, watch, page, 1)
+        expect_flips(env, watch, True, pages)
+        crossed = sum(1 for snoop in agent.snoops if snoop.crossed)
+        if not crossed:
+            env.error("no writeback crossed a flip's INV")
+        await finish(env, watch, "flip_races_dirty_eviction", flips=len(pages))
 
 
 @bias_test("review")
-async def test_flip_back_with_atomics_in_tracker(dut):
+class test_flip_back_with_atomics_in_tracker(BiasTest):
     """A device-biased page flips back to host bias while atomics to its other
     lines wait in the tracker for their memory reads; they finish under device
     bias and the RD_E sees their effect in commit order."""
-    env, watch = await start(dut, 300_000)
-    page = Page(env, BACK_PAGE, shared=env.two_hosts)
-    await make_device(env, watch, page)
-    other = 1 if env.two_hosts else 0
-    stall = 400
-    for channel in env.memory:
-        channel.config.stall_r_until = env.cycle + stall
-    env.scoreboard.bound_extra = stall
-    requests = [page.atomic(other, 1 + offset % 12, operand=offset) for offset in range(24)]
-    await ClockCycles(env.dut.clk, 16)
-    reader = page.read_exclusive(0, 0)
-    requests += [page.atomic(other, 20 + offset) for offset in range(8)]
-    if env.two_hosts:
-        requests.append(page.atomic(1, 0, operand=7))
-    await wait_answered(env, requests + [reader])
-    await settle(env)
-    env.scoreboard.bound_extra = 0
-    expect_flips(env, watch, False, [page])
-    expect_byte(env, watch, page, 0)
-    await finish(env, watch, "flip_back_with_atomics_in_tracker", flips=2)
+
+    watchdog_cycles = 300_000
+
+    async def scenario(self, env):
+        watch = await set_up(env)
+        page = Page(env, BACK_PAGE, shared=env.two_hosts)
+        await make_device(env, watch, page)
+        other = 1 if env.two_hosts else 0
+        stall = 400
+        for channel in env.memory:
+            channel.config.stall_r_until = env.cycle + stall
+        env.scoreboard.bound_extra = stall
+        requests = [page.atomic(other, 1 + offset % 12, operand=offset) for offset in range(24)]
+        await ClockCycles(env.dut.clk, 16)
+        reader = page.read_exclusive(0, 0)
+        requests += [page.atomic(other, 20 + offset) for offset in range(8)]
+        if env.two_hosts:
+            requests.append(page.atomic(1, 0, operand=7))
+        await wait_answered(env, requests + [reader])
+        await settle(env)
+        env.scoreboard.bound_extra = 0
+        expect_flips(env, watch, False, [page])
+        expect_byte(env, watch, page, 0)
+        await finish(env, watch, "flip_back_with_atomics_in_tracker", flips=2)
 
 
 # THRESHOLD AND WINDOW
 @bias_test("flip")
-async def test_threshold_and_window(dut):
+class test_threshold_and_window(BiasTest):
     """Fifteen atomics to a page in the window leave it host-biased, sixteen
     flip it, and sixteen spread past the window do not. Each page has a line
     held shared, whose INV shows the flip."""
-    env, watch = await start(dut, 300_000)
-    under = Page(env, UNDER_PAGE)
-    over = Page(env, OVER_PAGE)
-    spread = Page(env, SPREAD_PAGE)
-    agent = env.host[0]
-    for page in (under, over, spread):
-        await acquire(env, page, 0, [0], exclusive=False)
-    before = len(agent.snoops)
 
-    requests = [under.atomic(0, 1 + index) for index in range(THRESHOLD - 1)]
-    await wait_answered(env, requests)
-    await settle(env)
-    if env.model.bias.count_of(under.dpa_page) != THRESHOLD - 1:
-        env.error(f"the model counted {env.model.bias.count_of(under.dpa_page)} atomics on the page, expected 15")
-    expect_byte(env, watch, under, 0)
-    await expect_count(env, watch, 0, "after 15 atomics")
-    if agent.state(under.line(0)) != "S" or snoops_of_page(agent, under.dpa_page, before):
-        env.error("15 atomics in the window snooped the page's held line")
+    watchdog_cycles = 300_000
 
-    requests = [over.atomic(0, 1 + index) for index in range(THRESHOLD)]
-    await wait_answered(env, requests)
-    await settle(env)
-    expect_byte(env, watch, over, 1)
-    await expect_count(env, watch, 1, "after 16 atomics")
-    if agent.state(over.line(0)) != "I" or not snoops_of_page(agent, over.dpa_page, before):
-        env.error("16 atomics in the window did not snoop the page's held line")
+    async def scenario(self, env):
+        watch = await set_up(env)
+        under = Page(env, UNDER_PAGE)
+        over = Page(env, OVER_PAGE)
+        spread = Page(env, SPREAD_PAGE)
+        agent = env.host[0]
+        for page in (under, over, spread):
+            await acquire(env, page, 0, [0], exclusive=False)
+        before = len(agent.snoops)
 
-    gap = WINDOW // (THRESHOLD - 1) + 16
-    requests = []
-    for index in range(THRESHOLD):
-        request = spread.atomic(0, 1 + index)
-        requests.append(request)
-        await wait_answered(env, [request])
-        await ClockCycles(env.dut.clk, gap)
-    await settle(env)
-    first, last = requests[0].commit_cycle, requests[-1].commit_cycle
-    if last - first < WINDOW:
-        env.error(f"stimulus: the spread atomics were allocated {last - first} cycles apart, within the window")
-    expect_byte(env, watch, spread, 0)
-    await expect_count(env, watch, 1, "after 16 atomics spread past the window")
-    if agent.state(spread.line(0)) != "S" or snoops_of_page(agent, spread.dpa_page, before):
-        env.error("16 atomics spread past the window snooped the page's held line")
-    expect_flips(env, watch, True, [over])
-
-    # Programmed values: four atomics in 256 cycles flip, three do not, and a
-    # threshold of 0 asks for no flip at all
-    await watch.configure(threshold=SHORT_THRESHOLD, window=SHORT_WINDOW)
-    short = [Page(env, SHORT_PAGE + index * PAGES_PER_TABLE_LINE) for index in range(3)]
-    for page, count in zip(short, (SHORT_THRESHOLD - 1, SHORT_THRESHOLD, THRESHOLD + 4)):
-        if page is short[2]:
-            await watch.configure(threshold=0)
-        await wait_answered(env, [page.atomic(0, 1 + index) for index in range(count)])
+        requests = [under.atomic(0, 1 + index) for index in range(THRESHOLD - 1)]
+        await wait_answered(env, requests)
         await settle(env)
-    expect_flips(env, watch, True, [over, short[1]])
+        if env.model.bias.count_of(under.dpa_page) != THRESHOLD - 1:
+            env.error(f"the model counted {env.model.bias.count_of(under.dpa_page)} atomics on the page, expected 15")
+        expect_byte(env, watch, under, 0)
+        await expect_count(env, watch, 0, "after 15 atomics")
+        if agent.state(under.line(0)) != "S" or snoops_of_page(agent, under.dpa_page, before):
+            env.error("15 atomics in the window snooped the page's held line")
 
-    # A page past the table is host-biased and never counted
-    await watch.configure(threshold=SHORT_THRESHOLD)
-    await env.set_window(0, HOST_WINDOW_BASE[0], PRIVATE_WINDOW_MB, BEYOND_TABLE_MB)
-    beyond = Page(env, 0)
-    if watch.bias.in_table(beyond.dpa_page):
-        env.error(f"stimulus: page {beyond.dpa_page:#x} lies inside the table")
-    await wait_answered(env, [beyond.atomic(0, 1 + index) for index in range(THRESHOLD)])
-    await settle(env)
-    if watch.bias.table_line(beyond.dpa_page) in env.store.lines:
-        env.error(f"the byte address of page {beyond.dpa_page:#x}, past the table, was written")
-    await env.set_window(0, HOST_WINDOW_BASE[0], PRIVATE_WINDOW_MB, HOST_WINDOW_DPA[0])
-    expect_flips(env, watch, True, [over, short[1]])
-    await finish(env, watch, "threshold_and_window", flips=2)
+        requests = [over.atomic(0, 1 + index) for index in range(THRESHOLD)]
+        await wait_answered(env, requests)
+        await settle(env)
+        expect_byte(env, watch, over, 1)
+        await expect_count(env, watch, 1, "after 16 atomics")
+        if agent.state(over.line(0)) != "I" or not snoops_of_page(agent, over.dpa_page, before):
+            env.error("16 atomics in the window did not snoop the page's held line")
+
+        gap = WINDOW // (THRESHOLD - 1) + 16
+        requests = []
+        for index in range(THRESHOLD):
+            request = spread.atomic(0, 1 + index)
+            requests.append(request)
+            await wait_answered(env, [request])
+            await ClockCycles(env.dut.clk, gap)
+        await settle(env)
+        first, last = requests[0].commit_cycle, requests[-1].commit_cycle
+        if last - first < WINDOW:
+            env.error(f"stimulus: the spread atomics were allocated {last - first} cycles apart, within the window")
+        expect_byte(env, watch, spread, 0)
+        await expect_count(env, watch, 1, "after 16 atomics spread past the window")
+        if agent.state(spread.line(0)) != "S" or snoops_of_page(agent, spread.dpa_page, before):
+            env.error("16 atomics spread past the window snooped the page's held line")
+        expect_flips(env, watch, True, [over])
+
+        # Programmed values: four atomics in 256 cycles flip, three do not, and a
+        # threshold of 0 asks for no flip at all
+        await watch.configure(threshold=SHORT_THRESHOLD, window=SHORT_WINDOW)
+        short = [Page(env, SHORT_PAGE + index * PAGES_PER_TABLE_LINE) for index in range(3)]
+        for page, count in zip(short, (SHORT_THRESHOLD - 1, SHORT_THRESHOLD, THRESHOLD + 4)):
+            if page is short[2]:
+                await watch.configure(threshold=0)
+            await wait_answered(env, [page.atomic(0, 1 + index) for index in range(count)])
+            await settle(env)
+        expect_flips(env, watch, True, [over, short[1]])
+
+        # A page past the table is host-biased and never counted
+        await watch.configure(threshold=SHORT_THRESHOLD)
+        await env.set_window(0, HOST_WINDOW_BASE[0], PRIVATE_WINDOW_MB, BEYOND_TABLE_MB)
+        beyond = Page(env, 0)
+        if watch.bias.in_table(beyond.dpa_page):
+            env.error(f"stimulus: page {beyond.dpa_page:#x} lies inside the table")
+        await wait_answered(env, [beyond.atomic(0, 1 + index) for index in range(THRESHOLD)])
+        await settle(env)
+        if watch.bias.table_line(beyond.dpa_page) in env.store.lines:
+            env.error(f"the byte address of page {beyond.dpa_page:#x}, past the table, was written")
+        await env.set_window(0, HOST_WINDOW_BASE[0], PRIVATE_WINDOW_MB, HOST_WINDOW_DPA[0])
+        expect_flips(env, watch, True, [over, short[1]])
+        await finish(env, watch, "threshold_and_window", flips=2)
 
 
 @bias_test("review")
-async def test_detector_full(dut):
+class test_detector_full(BiasTest):
     """While sixteen pages hold young counts, atomics to a new page are not
     counted, so sixteen of them do not flip it. Once those counts have aged
     past the window the page is counted and flips. Sixteen pages whose table
     lines miss the emptied cache fill the detector as well."""
-    env, watch = await start(dut, 300_000)
-    crowd = [Page(env, CROWD_PAGE + index) for index in range(DETECTOR_PAGES)]
-    late = Page(env, CROWD_PAGE + 2 * PAGES_PER_TABLE_LINE)
-    await wait_answered(env, [page.atomic(0, 0) for page in crowd])
-    requests = [late.atomic(0, 1 + index) for index in range(THRESHOLD)]
-    await wait_answered(env, requests)
-    await settle(env)
-    if env.model.bias.count_of(late.dpa_page):
-        env.error("stimulus: the model counted atomics of the new page while sixteen counts were young")
-    expect_flips(env, watch, True, [])
-    while env.cycle - requests[0].commit_cycle < WINDOW:
-        await ClockCycles(env.dut.clk, 64)
-    await wait_answered(env, [late.atomic(0, 1 + index) for index in range(THRESHOLD)])
-    await settle(env)
-    expect_flips(env, watch, True, [late])
 
-    # Atomics whose table line misses the cache are counted as well
-    while env.cycle - requests[0].commit_cycle < 2 * WINDOW:
-        await ClockCycles(env.dut.clk, 64)
-    await watch.empty_cache()
-    spread = [Page(env, CROWD_PAGE + (3 + index) * PAGES_PER_TABLE_LINE) for index in range(DETECTOR_PAGES)]
-    await wait_answered(env, [page.atomic(0, 0) for page in spread])
-    other = Page(env, CROWD_PAGE + 2 * PAGES_PER_TABLE_LINE + 1)
-    requests = [other.atomic(0, 1 + index) for index in range(THRESHOLD)]
-    await wait_answered(env, requests)
-    await settle(env)
-    expect_flips(env, watch, True, [late])
-    await finish(env, watch, "detector_full", flips=1)
+    watchdog_cycles = 300_000
+
+    async def scenario(self, env):
+        watch = await set_up(env)
+        crowd = [Page(env, CROWD_PAGE + index) for index in range(DETECTOR_PAGES)]
+        late = Page(env, CROWD_PAGE + 2 * PAGES_PER_TABLE_LINE)
+        await wait_answered(env, [page.atomic(0, 0) for page in crowd])
+        requests = [late.atomic(0, 1 + index) for index in range(THRESHOLD)]
+        await wait_answered(env, requests)
+        await settle(env)
+        if env.model.bias.count_of(late.dpa_page):
+            env.error("stimulus: the model counted atomics of the new page while sixteen counts were young")
+        expect_flips(env, watch, True, [])
+        while env.cycle - requests[0].commit_cycle < WINDOW:
+            await ClockCycles(env.dut.clk, 64)
+        await wait_answered(env, [late.atomic(0, 1 + index) for index in range(THRESHOLD)])
+        await settle(env)
+        expect_flips(env, watch, True, [late])
+
+        # Atomics whose table line misses the cache are counted as well
+        while env.cycle - requests[0].commit_cycle < 2 * WINDOW:
+            await ClockCycles(env.dut.clk, 64)
+        await watch.empty_cache()
+        spread = [Page(env, CROWD_PAGE + (3 + index) * PAGES_PER_TABLE_LINE) for index in range(DETECTOR_PAGES)]
+        await wait_answered(env, [page.atomic(0, 0) for page in spread])
+        other = Page(env, CROWD_PAGE + 2 * PAGES_PER_TABLE_LINE + 1)
+        requests = [other.atomic(0, 1 + index) for index in range(THRESHOLD)]
+        await wait_answered(env, requests)
+        await settle(env)
+        expect_flips(env, watch, True, [late])
+        await finish(env, watch, "detector_full", flips=1)
 
 
 # BIAS CACHE
 @bias_test("cache")
-async def test_fill_buffers_busy(dut):
+class test_fill_buffers_busy(BiasTest):
     """Cacheable reads to 24 pages in 24 table lines miss the empty bias cache
     at once, with more requests to each page behind them and four of the pages
     device-biased, and then a random mix over a 64 MB window runs with the
     cache emptied between its parts."""
-    env, watch = await start(dut, 600_000)
-    pages = [Page(env, index) for index in FILL_PAGES]
-    device = pages[::4]
-    for page in device:
-        await make_device(env, watch, page)
-    await watch.empty_cache()
-    for channel in env.memory:
-        channel.config.jitter = 24
-    requests = []
-    for position, page in enumerate(pages):
-        opcode = page.read_exclusive if position % 2 else page.read_shared
-        requests.append(opcode(0, 0))
-    for page in pages:
-        requests.append(page.atomic(0, 1))
-        requests.append(page.write(0, 2))
-        requests.append(page.read(0, 3))
-    await wait_answered(env, requests)
-    await settle(env)
-    expect_flips(env, watch, False, device)
 
-    agent = env.host[0]
-    spread = sorted(env.rng.sample(range(WINDOW_PAGES), 512))
-    lines = [(page << 6) + env.rng.randrange(64) for page in spread]
-    hot = [Page(env, FILL_PAGES[-1] + 1 + index) for index in range(HOT_PAGES)]
-    for part in range(2):
+    watchdog_cycles = 600_000
+
+    async def scenario(self, env):
+        watch = await set_up(env)
+        pages = [Page(env, index) for index in FILL_PAGES]
+        device = pages[::4]
+        for page in device:
+            await make_device(env, watch, page)
         await watch.empty_cache()
-        # Whether a table change also drops the detector's counts is not
-        # specified, so every count is left to age first
-        await ClockCycles(env.dut.clk, WINDOW)
-        senders = [cocotb.start_soon(traffic.CoherentTraffic(env, 0, lines).run(FILL_MIX_MESSAGES))]
-        if part:
-            senders.append(cocotb.start_soon(hot_traffic(env, 0, hot).run(HOT_MESSAGES)))
-        for sender in senders:
-            await sender
+        for channel in env.memory:
+            channel.config.jitter = 24
+        requests = []
+        for position, page in enumerate(pages):
+            opcode = page.read_exclusive if position % 2 else page.read_shared
+            requests.append(opcode(0, 0))
+        for page in pages:
+            requests.append(page.atomic(0, 1))
+            requests.append(page.write(0, 2))
+            requests.append(page.read(0, 3))
+        await wait_answered(env, requests)
         await settle(env)
-    for line in agent.cache.held():
-        agent.evict(line)
-    env.log.info(
-        "fill buffers: %d flips to device and %d to host bias, %d snoops",
-        len(watch.flips(True)), len(watch.flips(False)), len(agent.snoops),
-    )  # fmt: skip
-    await finish(env, watch, "fill_buffers_busy")
+        expect_flips(env, watch, False, device)
+
+        agent = env.host[0]
+        spread = sorted(env.rng.sample(range(WINDOW_PAGES), 512))
+        lines = [(page << 6) + env.rng.randrange(64) for page in spread]
+        hot = [Page(env, FILL_PAGES[-1] + 1 + index) for index in range(HOT_PAGES)]
+        for part in range(2):
+            await watch.empty_cache()
+            # Whether a table change also drops the detector's counts is not
+            # specified, so every count is left to age first
+            await ClockCycles(env.dut.clk, WINDOW)
+            senders = [cocotb.start_soon(traffic.CoherentTraffic(env, 0, lines).run(FILL_MIX_MESSAGES))]
+            if part:
+                senders.append(cocotb.start_soon(hot_traffic(env, 0, hot).run(HOT_MESSAGES)))
+            for sender in senders:
+                await sender
+            await settle(env)
+        for line in agent.cache.held():
+            agent.evict(line)
+        env.log.info(
+            "fill buffers: %d flips to device and %d to host bias, %d snoops",
+            len(watch.flips(True)), len(watch.flips(False)), len(agent.snoops),
+        )  # fmt: skip
+        await finish(env, watch, "fill_buffers_busy")
 
 
 @bias_test("cache")
-async def test_poisoned_table_read(dut):
-    """Table fills that return poison, SLVERR and DECERR leave their pages
-    host-biased, log ElogBiasRead from source 3 and write no table byte. A
-    device-biased page read this way takes no flip, and its held line is
-    snooped by the next atomic, as on any host-biased page."""
-    env, watch = await start(dut, 300_000)
-    clean, flipped, other = (Page(env, index) for index in POISON_PAGES)
-    await make_device(env, watch, flipped)
-    await watch.empty_cache()
-    agent = env.host[0]
-    for page, kind in ((clean, "poison"), (flipped, "slverr"), (other, "decerr")):
-        watch.fail_next_fill(page.dpa_page, kind)
-    requests = [clean.read_shared(0, 0), flipped.read_shared(0, 0), other.read_exclusive(0, 0)]
-    await wait_answered(env, requests)
-    await settle(env)
-    expect_flips(env, watch, False, [])
-    expect_byte(env, watch, flipped, 1)
-    for page in (clean, flipped, other):
-        if agent.state(page.line(0)) == "I":
-            env.error(f"h0 was not granted line {page.line(0):#x} of a page whose table read failed")
+class test_poisoned_table_read(BiasTest):
+    """Table fills that return poison, SLVERR and DECERR make their pages
+    host-biased, log ElogBiasRead from source 3, and have their table lines
+    written back as host bias: one full-line write of zeros without poison,
+    with no read of the line before its response. A device-biased page read
+    this way takes no flip, its held line is snooped by the next atomic, as on
+    any host-biased page, and once the bias cache is emptied its table line
+    reads host bias, so a cacheable read takes no flip either."""
 
-    before = len(agent.snoops)
-    requests = [flipped.atomic(0, 0), clean.atomic(0, 0), other.write(0, 0)]
-    await wait_answered(env, requests)
-    await settle(env)
-    for page in (clean, flipped, other):
-        if not snoops_of_page(agent, page.dpa_page, before):
-            env.error(f"page {page.dpa_page:#x}: a write to a line the host held sent no INV")
-    await watch.take_internal_entries()
-    reads = [entry for entry in watch.internal_entries if entry.klass == spec.ELOG_BIAS_READ]
-    if len(reads) != 3:
-        env.error(f"{len(reads)} ElogBiasRead entries, expected one per failed fill (3)")
+    watchdog_cycles = 300_000
 
-    # A flip whose table write fails is logged with the table line and still counted
-    failed = Page(env, POISON_PAGES[-1] + PAGES_PER_TABLE_LINE)
-    line = watch.bias.table_line(failed.dpa_page)
-    watch.fail_next_write(line, "slverr", line << 6)
-    await wait_answered(env, [failed.atomic(0, 1 + index) for index in range(THRESHOLD)])
-    await settle(env)
-    await finish(env, watch, "poisoned_table_read", flips=2)
+    async def scenario(self, env):
+        watch = await set_up(env)
+        clean, flipped, other = (Page(env, index) for index in POISON_PAGES)
+        await make_device(env, watch, flipped)
+        await watch.empty_cache()
+        agent = env.host[0]
+        for page, kind in ((clean, "poison"), (flipped, "slverr"), (other, "decerr")):
+            watch.fail_next_fill(page.dpa_page, kind)
+        requests = [clean.read_shared(0, 0), flipped.read_shared(0, 0), other.read_exclusive(0, 0)]
+        await wait_answered(env, requests)
+        await settle(env)
+        expect_flips(env, watch, False, [])
+        full = (1 << PAGES_PER_TABLE_LINE) - 1
+        repaired = sorted(line for _, line, _ in watch.bias.repaired)
+        want = sorted(watch.bias.table_line(page.dpa_page) for page in (clean, flipped, other))
+        if repaired != want:
+            env.error(f"table lines {[hex(line) for line in repaired]} written back as host bias, "
+                      f"expected {[hex(line) for line in want]}")
+        for cycle, line, strobe in watch.bias.repaired:
+            if strobe != full:
+                env.error(f"the write back of table line {line:#x} at cycle {cycle} has strobe {strobe:#x}, "
+                          "not the full line")
+        for page in (clean, flipped, other):
+            expect_byte(env, watch, page, 0)
+            if agent.state(page.line(0)) == "I":
+                env.error(f"h0 was not granted line {page.line(0):#x} of a page whose table read failed")
+
+        before = len(agent.snoops)
+        requests = [flipped.atomic(0, 0), clean.atomic(0, 0), other.write(0, 0)]
+        await wait_answered(env, requests)
+        await settle(env)
+        for page in (clean, flipped, other):
+            if not snoops_of_page(agent, page.dpa_page, before):
+                env.error(f"page {page.dpa_page:#x}: a write to a line the host held sent no INV")
+        await watch.take_internal_entries()
+        reads = [entry for entry in watch.internal_entries if entry.klass == spec.ELOG_BIAS_READ]
+        if len(reads) != 3:
+            env.error(f"{len(reads)} ElogBiasRead entries, expected one per failed fill (3)")
+
+        # The table lines read again hold host bias: no flip for an RD_S to the
+        # page that was device-biased
+        await watch.empty_cache()
+        await wait_answered(env, [flipped.read_shared(0, 2)])
+        await settle(env)
+        expect_flips(env, watch, False, [])
+        if agent.state(flipped.line(2)) == "I":
+            env.error(f"h0 was not granted line {flipped.line(2):#x} after the write back of its table line")
+
+        # A flip whose table write fails is logged with the table line and still counted
+        failed = Page(env, POISON_PAGES[-1] + PAGES_PER_TABLE_LINE)
+        line = watch.bias.table_line(failed.dpa_page)
+        watch.fail_next_write(line, "slverr", line << 6)
+        await wait_answered(env, [failed.atomic(0, 1 + index) for index in range(THRESHOLD)])
+        await settle(env)
+        await finish(env, watch, "poisoned_table_read", flips=2)
 
 
 @bias_test("clear")
-async def test_clear_under_traffic(dut):
+class test_clear_under_traffic(BiasTest):
     """BIAS_CLEAR runs while the hosts send a mix, with a device-biased page
     among the targets. Afterwards every page is host-biased and the table is
     zero but for flips made after the clear."""
-    env, watch = await start(dut, 600_000)
-    page = Page(env, CLEAR_PAGE)
-    await make_device(env, watch, page)
-    lines = [page.line_index(offset) for offset in range(16)] + list(range(0x40000, 0x40000 + 256, 7))
-    hot = [Page(env, CLEAR_PAGE + 1 + index) for index in range(HOT_PAGES)]
-    generators = [traffic.CoherentTraffic(env, 0, lines), hot_traffic(env, 0, hot)]
-    if env.two_hosts:
-        generators.append(traffic.CoherentTraffic(env, 1, range(0x100, 0x140)))
-    senders = [cocotb.start_soon(generator.run(CLEAR_MIX_MESSAGES)) for generator in generators]
-    await ClockCycles(env.dut.clk, 400)
-    last = watch.bias.first_table_line() + watch.bias.table_lines() - 1
-    watch.fail_next_write(last, "decerr", watch.bias.first_table_line() << 6)
-    cycles = await watch.clear()
-    env.log.info("clear under traffic took %d cycles, %d flips before it", cycles, watch.flip_writes)
-    for sender in senders:
-        await sender
-    await settle(env)
-    during = len(watch.clear_writes) - watch.bias.table_lines()
-    if during < 0:
-        env.error(f"the clear wrote {len(watch.clear_writes)} lines, the table has {watch.bias.table_lines()}")
-    counted = await watch.flip_count()
-    if counted != watch.flip_writes + max(during, 0):
-        env.error(
-            f"bias flip event counter reads {counted}, {watch.flip_writes} flips were seen outside the "
-            f"clear and {during} extra writes during it"
-        )
-    env.log.info("clear under traffic: %d flips in all, %d extra writes during the clear", watch.flip_writes, during)
-    for agent in env.host:
-        for line in agent.cache.held():
-            agent.evict(line)
-    await settle(env)
-    await watch.take_internal_entries()
-    watch.compare_table()
-    await env.finish("clear_under_traffic")
+
+    watchdog_cycles = 600_000
+
+    async def scenario(self, env):
+        watch = await set_up(env)
+        page = Page(env, CLEAR_PAGE)
+        await make_device(env, watch, page)
+        lines = [page.line_index(offset) for offset in range(16)] + list(range(0x40000, 0x40000 + 256, 7))
+        hot = [Page(env, CLEAR_PAGE + 1 + index) for index in range(HOT_PAGES)]
+        generators = [traffic.CoherentTraffic(env, 0, lines), hot_traffic(env, 0, hot)]
+        if env.two_hosts:
+            generators.append(traffic.CoherentTraffic(env, 1, range(0x100, 0x140)))
+        senders = [cocotb.start_soon(generator.run(CLEAR_MIX_MESSAGES)) for generator in generators]
+        await ClockCycles(env.dut.clk, 400)
+        last = watch.bias.first_table_line() + watch.bias.table_lines() - 1
+        watch.fail_next_write(last, "decerr", watch.bias.first_table_line() << 6)
+        cycles = await watch.clear()
+        env.log.info("clear under traffic took %d cycles, %d flips before it", cycles, watch.flip_writes)
+        for sender in senders:
+            await sender
+        await settle(env)
+        during = len(watch.clear_writes) - watch.bias.table_lines()
+        if during < 0:
+            env.error(f"the clear wrote {len(watch.clear_writes)} lines, the table has {watch.bias.table_lines()}")
+        counted = await watch.flip_count()
+        if counted != watch.flip_writes + max(during, 0):
+            env.error(
+                f"bias flip event counter reads {counted}, {watch.flip_writes} flips were seen outside the "
+                f"clear and {during} extra writes during it"
+            )
+        env.log.info("clear under traffic: %d flips in all, %d extra writes during the clear", watch.flip_writes, during)
+        for agent in env.host:
+            for line in agent.cache.held():
+                agent.evict(line)
+        await settle(env)
+        await watch.take_internal_entries()
+        watch.compare_table()
+        await env.finish("clear_under_traffic")
 
 
 # REVIEW CASES
 @bias_test("review")
-async def test_r1_atomic_on_held_line_of_flipping_page(dut):
+class test_r1_atomic_on_held_line_of_flipping_page(BiasTest):
     """R1: a flip to device bias locks a page while the host holds one of its
     lines, and an atomic to that line arrives right behind the threshold. In
     2H the other host sends it, and also a device-to-host flip meets an atomic
     queued behind the RD_S that needs it."""
-    env, watch = await start(dut, 300_000)
-    page = Page(env, R1_PAGE, shared=env.two_hosts)
-    await acquire(env, page, 0, [0, 1])
-    requester = 1 if env.two_hosts else 0
-    requests = [page.atomic(requester, 8 + index) for index in range(THRESHOLD)]
-    requests += [page.atomic(requester, 0, operand=5), page.atomic(requester, 1, operand=9)]
-    await wait_answered(env, requests)
-    await settle(env)
-    expect_flips(env, watch, True, [page])
-    if held_lines_of_page(env.host[0], page.dpa_page):
-        env.error("h0 still holds lines of the page after the flip")
 
-    reader = page.read_shared(0, 0)
-    behind = [page.atomic(requester, 0 if env.two_hosts else 4, operand=3)]
-    await wait_answered(env, [reader] + behind)
-    await settle(env)
-    expect_flips(env, watch, False, [page])
-    await finish(env, watch, "r1_atomic_on_held_line_of_flipping_page", flips=2)
+    watchdog_cycles = 300_000
+
+    async def scenario(self, env):
+        watch = await set_up(env)
+        page = Page(env, R1_PAGE, shared=env.two_hosts)
+        await acquire(env, page, 0, [0, 1])
+        requester = 1 if env.two_hosts else 0
+        requests = [page.atomic(requester, 8 + index) for index in range(THRESHOLD)]
+        requests += [page.atomic(requester, 0, operand=5), page.atomic(requester, 1, operand=9)]
+        await wait_answered(env, requests)
+        await settle(env)
+        expect_flips(env, watch, True, [page])
+        if held_lines_of_page(env.host[0], page.dpa_page):
+            env.error("h0 still holds lines of the page after the flip")
+
+        reader = page.read_shared(0, 0)
+        behind = [page.atomic(requester, 0 if env.two_hosts else 4, operand=3)]
+        await wait_answered(env, [reader] + behind)
+        await settle(env)
+        expect_flips(env, watch, False, [page])
+        await finish(env, watch, "r1_atomic_on_held_line_of_flipping_page", flips=2)
 
 
 @bias_test("review")
-async def test_s3_flip_while_read_waits_for_fill(dut):
+class test_s3_flip_while_read_waits_for_fill(BiasTest):
     """S3: an RD_S misses the bias cache and atomics to its page pile up
     behind the fill, enough to ask for a flip to device bias. Nothing hangs,
     the read is granted and the flip then takes the line back."""
-    env, watch = await start(dut, 300_000)
-    page = Page(env, S3_PAGE)
-    await watch.empty_cache()
-    for channel in env.memory:
-        channel.config.stall_r_until = env.cycle + 200
-    env.scoreboard.bound_extra = 200
-    reader = page.read_shared(0, 0)
-    requests = [page.atomic(0, 1 + index) for index in range(THRESHOLD + 2)]
-    await wait_answered(env, [reader] + requests)
-    env.scoreboard.bound_extra = 0
-    late = [page.atomic(0, 1 + index) for index in range(2)]
-    await wait_answered(env, late)
-    await settle(env)
-    env.log.info(
-        "S3: RD_S allocated at cycle %d and answered at %d, atomics allocated from %d to %d, the last "
-        "two at %s, model count %d",
-        reader.commit_cycle, reader.response_cycle, requests[0].commit_cycle, requests[-1].commit_cycle,
-        [request.commit_cycle for request in late], env.model.bias.count_of(page.dpa_page),
-    )  # fmt: skip
-    expect_flips(env, watch, True, [page])
-    if env.host[0].state(page.line(0)) != "I":
-        env.error("h0 still holds the line its RD_S read after the page flipped to device bias")
-    await finish(env, watch, "s3_flip_while_read_waits_for_fill", flips=1)
+
+    watchdog_cycles = 300_000
+
+    async def scenario(self, env):
+        watch = await set_up(env)
+        page = Page(env, S3_PAGE)
+        await watch.empty_cache()
+        for channel in env.memory:
+            channel.config.stall_r_until = env.cycle + 200
+        env.scoreboard.bound_extra = 200
+        reader = page.read_shared(0, 0)
+        requests = [page.atomic(0, 1 + index) for index in range(THRESHOLD + 2)]
+        await wait_answered(env, [reader] + requests)
+        env.scoreboard.bound_extra = 0
+        late = [page.atomic(0, 1 + index) for index in range(2)]
+        await wait_answered(env, late)
+        await settle(env)
+        env.log.info(
+            "S3: RD_S allocated at cycle %d and answered at %d, atomics allocated from %d to %d, the last "
+            "two at %s, model count %d",
+            reader.commit_cycle, reader.response_cycle, requests[0].commit_cycle, requests[-1].commit_cycle,
+            [request.commit_cycle for request in late], env.model.bias.count_of(page.dpa_page),
+        )  # fmt: skip
+        expect_flips(env, watch, True, [page])
+        if env.host[0].state(page.line(0)) != "I":
+            env.error("h0 still holds the line its RD_S read after the page flipped to device bias")
+        await finish(env, watch, "s3_flip_while_read_waits_for_fill", flips=1)
 
 
 @bias_test("review")
-async def test_s5_waiters_stay_ahead(dut):
+class test_s5_waiters_stay_ahead(BiasTest):
     """S5: forty atomics wait on a page lock behind an RD_E that flips the page
     back to host bias, and writes to their lines arrive while they are being
     linked. Every write takes effect after the older atomics of its line."""
-    env, watch = await start(dut, 300_000)
-    page = Page(env, S5_PAGE, shared=env.two_hosts)
-    await make_device(env, watch, page)
-    writer = 1 if env.two_hosts else 0
-    reader = page.read_exclusive(0, 0)
-    waiters = [page.atomic(0, 1 + index % S5_LINES, operand=index + 1) for index in range(S5_WAITERS)]
-    flips = len(watch.flips(False))
-    while len(watch.flips(False)) == flips and reader.response_cycle < 0:
-        await RisingEdge(env.dut.clk)
-    writes = [page.write(writer, 1 + index) for index in range(S5_LINES)]
-    await wait_answered(env, [reader] + waiters + writes)
-    await settle(env)
-    expect_flips(env, watch, False, [page])
-    await finish(env, watch, "s5_waiters_stay_ahead", flips=2)
+
+    watchdog_cycles = 300_000
+
+    async def scenario(self, env):
+        watch = await set_up(env)
+        page = Page(env, S5_PAGE, shared=env.two_hosts)
+        await make_device(env, watch, page)
+        writer = 1 if env.two_hosts else 0
+        reader = page.read_exclusive(0, 0)
+        waiters = [page.atomic(0, 1 + index % S5_LINES, operand=index + 1) for index in range(S5_WAITERS)]
+        flips = len(watch.flips(False))
+        while len(watch.flips(False)) == flips and reader.response_cycle < 0:
+            await RisingEdge(env.dut.clk)
+        writes = [page.write(writer, 1 + index) for index in range(S5_LINES)]
+        await wait_answered(env, [reader] + waiters + writes)
+        await settle(env)
+        expect_flips(env, watch, False, [page])
+        await finish(env, watch, "s5_waiters_stay_ahead", flips=2)
+
+
+@bias_test("review", builds=("2h",))
+class test_writeback_beside_read_for_ownership(BiasTest):
+    """One host writes back a modified line while the other reads it for
+    ownership, sent from three cycles before to three cycles after, either
+    host first. A writeback allocated ahead of the read takes an entry and
+    chains, and one allocated beside the read or after it merges into the
+    read, which is decided in the link stage from the registered bias answer
+    of the read. The scoreboard checks the data the reader gets. A merged
+    writeback shows no commit, so its allocation cycle is not checked."""
+
+    watchdog_cycles = 300_000
+
+    async def scenario(self, env):
+        watch = await set_up(env)
+        page = Page(env, PAIR_PAGE, shared=True)
+        offset = 0
+        for writer in (1, 0):
+            reader = 1 - writer
+            outcomes = []
+            for delay in PAIR_DELAYS:
+                await acquire(env, page, writer, [offset])
+                await env.wait_quiet()
+                line = page.line(offset)
+                if delay < 0:
+                    writeback = env.host[writer].evict(line)
+                    await ClockCycles(env.dut.clk, -delay)
+                read = page.read_exclusive(reader, offset)
+                if delay > 0:
+                    await ClockCycles(env.dut.clk, delay)
+                if delay >= 0:
+                    writeback = env.host[writer].evict(line)
+                if read is None or writeback is None:
+                    env.error(f"h{reader} read or h{writer} writeback of line {line:#x} not sent")
+                else:
+                    await wait_answered(env, [read, writeback])
+                    if writeback.commit_cycle < 0:
+                        outcomes.append("merged")
+                    else:
+                        outcomes.append(writeback.commit_cycle - read.commit_cycle)
+                env.host[reader].evict(line)
+                await env.wait_quiet()
+                offset += 1
+            env.log.info("h%d writebacks sent %s cycles after the h%d read: %s", writer, list(PAIR_DELAYS), reader, outcomes)
+            if "merged" not in outcomes or not any(item != "merged" for item in outcomes):
+                env.error(f"h{writer} writebacks did not both chain ahead of the read and merge into it ({outcomes})")
+        await finish(env, watch, "writeback_beside_read_for_ownership", flips=0)
+
+
+@bias_test("review")
+class test_atomic_beside_poisoned_drs(BiasTest):
+    """A same-line atomic follows an atomic whose memory read is poisoned, sent
+    so that its allocation falls on either side of the first one's DRS. One
+    allocated after that DRS has left reads memory itself and logs its own
+    entry, and one allocated before may take the poisoned line. The scoreboard
+    and the log check against the model tell the two apart."""
+
+    watchdog_cycles = 300_000
+
+    async def scenario(self, env):
+        watch = await set_up(env)
+        gaps = []
+        for index, delay in enumerate(POISON_CHAIN_DELAYS):
+            page = Page(env, POISON_CHAIN_PAGE + index)
+            line = page.line(0)
+            data, _ = env.store.read(line)
+            env.store.write(line, data, True)
+            env.model.set_poison(line)
+            first = page.atomic(0, 0)
+            await ClockCycles(env.dut.clk, delay)
+            second = page.atomic(0, 0, operand=3)
+            await wait_answered(env, [first, second])
+            await env.wait_quiet()
+            await env.drain_log()
+            if first.response_cycle >= 0 and second.commit_cycle >= 0:
+                gaps.append(second.commit_cycle - first.response_cycle)
+        env.log.info("second atomic committed %s cycles after the first one's DRS", gaps)
+        if not any(gap < 0 for gap in gaps) or not any(gap > 0 for gap in gaps) or min(abs(gap) for gap in gaps) > 2:
+            env.error(f"the second atomics did not fall on both sides of the first one's DRS (gaps {gaps})")
+        await finish(env, watch, "atomic_beside_poisoned_drs", flips=0)
 
 
 # RATES
@@ -759,65 +937,80 @@ async def run_rate(env, makers):
 
 
 @bias_test("rate-mix")
-async def test_r11_read_write_mix_rate(dut):
+class test_r11_read_write_mix_rate(BiasTest):
     """R11: the conflict-free read and write mix on every port reaches 0.9
     messages a cycle with the table in place and lines spread over 64 MB, so
     that the bias cache starts empty and sees many table lines."""
-    env, watch = await start(dut, 80_000, coherent=False)
-    pools = {host: spread_lines(env, 8192) for host in range(env.hosts)}
-    cursor = {host: 0 for host in range(env.hosts)}
 
-    def maker(host):
-        def make():
-            line = pools[host][cursor[host] % len(pools[host])]
-            cursor[host] += 1
-            if env.rng.random() < 0.5:
-                return traffic.read(env, host, line)
-            return traffic.write(env, host, line, env.rng.getrandbits(spec.LINE_BITS))
+    watchdog_cycles = 80_000
+    bench_options = {"coherent": False}
 
-        return make
+    async def scenario(self, env):
+        watch = await set_up(env)
+        pools = {host: spread_lines(env, 8192) for host in range(env.hosts)}
+        cursor = {host: 0 for host in range(env.hosts)}
 
-    rates = await run_rate(env, {host: maker(host) for host in range(env.hosts)})
-    for host, rate in enumerate(rates):
-        env.log.info("read/write mix with the bias table: host %d accepted %.4f messages per cycle", host, rate)
-        if rate < READ_WRITE_TARGET:
-            env.error(f"host {host} read/write mix ran at {rate:.4f} messages per cycle, target {READ_WRITE_TARGET}")
-    await finish(env, watch, "r11_read_write_mix_rate", flips=0)
+        def maker(host):
+            def make():
+                line = pools[host][cursor[host] % len(pools[host])]
+                cursor[host] += 1
+                if env.rng.random() < 0.5:
+                    return traffic.read(env, host, line)
+                return traffic.write(env, host, line, env.rng.getrandbits(spec.LINE_BITS))
+
+            return make
+
+        rates = await run_rate(env, {host: maker(host) for host in range(env.hosts)})
+        for host, rate in enumerate(rates):
+            env.log.info("read/write mix with the bias table: host %d accepted %.4f messages per cycle", host, rate)
+            if rate < READ_WRITE_TARGET:
+                env.error(f"host {host} read/write mix ran at {rate:.4f} messages per cycle, target {READ_WRITE_TARGET}")
+        await finish(env, watch, "r11_read_write_mix_rate", flips=0)
 
 
 @bias_test("rate-random", builds=("1h",))
-async def test_random_line_atomic_rate(dut):
+class test_random_line_atomic_rate(BiasTest):
     """Random-line atomics over 64 MB with the table in place reach 0.98 a cycle."""
-    env, watch = await start(dut, 80_000, coherent=False)
-    lines = spread_lines(env, 8192)
-    cursor = {"next": 0}
 
-    def make():
-        line = lines[cursor["next"] % len(lines)]
-        cursor["next"] += 1
-        return traffic.random_atomic(env, env.rng, 0, line)
+    watchdog_cycles = 80_000
+    bench_options = {"coherent": False}
 
-    rates = await run_rate(env, {0: make})
-    env.log.info("random-line atomics with the bias table: %.4f accepted per cycle", rates[0])
-    if rates[0] < RANDOM_ATOMIC_LIMIT:
-        env.error(f"random-line atomics ran at {rates[0]:.4f} per cycle, limit {RANDOM_ATOMIC_LIMIT}")
-    await finish(env, watch, "random_line_atomic_rate")
+    async def scenario(self, env):
+        watch = await set_up(env)
+        lines = spread_lines(env, 8192)
+        cursor = {"next": 0}
+
+        def make():
+            line = lines[cursor["next"] % len(lines)]
+            cursor["next"] += 1
+            return traffic.random_atomic(env, env.rng, 0, line)
+
+        rates = await run_rate(env, {0: make})
+        env.log.info("random-line atomics with the bias table: %.4f accepted per cycle", rates[0])
+        if rates[0] < RANDOM_ATOMIC_LIMIT:
+            env.error(f"random-line atomics ran at {rates[0]:.4f} per cycle, limit {RANDOM_ATOMIC_LIMIT}")
+        await finish(env, watch, "random_line_atomic_rate")
 
 
 @bias_test("rate-same", builds=("1h",))
-async def test_same_line_atomic_rate(dut):
+class test_same_line_atomic_rate(BiasTest):
     """Same-line atomics with the table in place reach 0.49 a cycle. The page
     collects its sixteen atomics in the first cycles and flips to device bias
     during the warm-up."""
-    env, watch = await start(dut, 80_000, coherent=False)
-    page = Page(env, FLIP_PAGE)
 
-    def make():
-        return traffic.atomic(env, 0, page.line_index(7), spec.AMO_ADD, 1, 0, 1)
+    watchdog_cycles = 80_000
+    bench_options = {"coherent": False}
 
-    rates = await run_rate(env, {0: make})
-    env.log.info("same-line atomics with the bias table: %.4f accepted per cycle", rates[0])
-    if rates[0] < SAME_LINE_ATOMIC_LIMIT:
-        env.error(f"same-line atomics ran at {rates[0]:.4f} per cycle, limit {SAME_LINE_ATOMIC_LIMIT}")
-    expect_flips(env, watch, True, [page])
-    await finish(env, watch, "same_line_atomic_rate", flips=1)
+    async def scenario(self, env):
+        watch = await set_up(env)
+        page = Page(env, FLIP_PAGE)
+
+        def make():
+            return traffic.atomic(env, 0, page.line_index(7), spec.AMO_ADD, 1, 0, 1)
+
+        rates = await run_rate(env, {0: make})
+        env.log.info("same-line atomics with the bias table: %.4f accepted per cycle", rates[0])
+        if rates[0] < SAME_LINE_ATOMIC_LIMIT:
+            env.error(f"same-line atomics ran at {rates[0]:.4f} per cycle, limit {SAME_LINE_ATOMIC_LIMIT}")
+        expect_flips(env, watch, True, [page])
+        await finish(env, watch, "same_line_atomic_rate", flips=1)

@@ -1,12 +1,13 @@
 from dataclasses import dataclass
 from pathlib import Path
 
-import cocotb
+import pyuvm
 import yaml
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from env.directed_host import GRANT_NAMES, DirectedBench, atomic_fields, shared_line
 from env.env import SHARED_WINDOW_BASE, SHARED_WINDOW_DPA, SHARED_WINDOW_MB
+from env.uvm_env import BenchBaseTest, ModelOnlyTest
 from model import spec
 from model.atomics import apply_to_line, operand_fields
 from model.windows import Window, WindowSet
@@ -517,10 +518,16 @@ class CaseReplay:
                            f"tag {entry.tag:#x})")
 
 
-async def replay(dut, name, watchdog_cycles=200_000):
+class CaseTest(BenchBaseTest):
+    """Each case brings the block up with the settings of its own file."""
+
+    start_options = None
+    bench_class = DirectedBench
+
+
+async def replay(bench, name):
     case = load_case(case_path(name))
-    bench = DirectedBench(dut, watchdog_cycles=watchdog_cycles)
-    await bench.start(**case_settings(case))
+    await bench.start_up(**case_settings(case))
     sweep = any("during_pass_of" in step for step in case.steps)
     offsets = PASS_OFFSETS if sweep else [None]
     for slot, offset in enumerate(offsets):
@@ -530,133 +537,161 @@ async def replay(dut, name, watchdog_cycles=200_000):
 
 
 # HARNESS
-@cocotb.test()
-async def test_case_files(dut):
+@pyuvm.test()
+class test_case_files(ModelOnlyTest):
     """Every case file loads and has its test, and the replay encodings do what the cases mean."""
-    errors = []
-    files = {path.name[len("protocol_"):-len(".yaml")] for path in CASES.glob("protocol_*.yaml")}
-    if files != set(CASE_NAMES):
-        errors.append(f"case files {sorted(files)} differ from the replayed cases {sorted(CASE_NAMES)}")
-    cases = {}
-    for name in sorted(files):
+
+    async def scenario(self, bench):
+        errors = []
+        files = {path.name[len("protocol_"):-len(".yaml")] for path in CASES.glob("protocol_*.yaml")}
+        if files != set(CASE_NAMES):
+            errors.append(f"case files {sorted(files)} differ from the replayed cases {sorted(CASE_NAMES)}")
+        cases = {}
+        for name in sorted(files):
+            try:
+                cases[name] = load_case(case_path(name))
+            except CaseFileError as problem:
+                errors.append(str(problem))
+            if f"test_{name}" not in globals():
+                errors.append(f"case {name} has no test_{name}")
+
+        # The loader refuses a step it does not know
         try:
-            cases[name] = load_case(case_path(name))
-        except CaseFileError as problem:
-            errors.append(str(problem))
-        if f"test_{name}" not in globals():
-            errors.append(f"case {name} has no test_{name}")
+            _check_step({"send": "RD_X", "host": 0, "line": 0}, "probe")
+            errors.append("the loader took an unknown message")
+        except CaseFileError:
+            pass
 
-    # The loader refuses a step it does not know
-    try:
-        _check_step({"send": "RD_X", "host": 0, "line": 0}, "probe")
-        errors.append("the loader took an unknown message")
-    except CaseFileError:
-        pass
+        # Values
+        for value in range(4):
+            op, size, data = atomic_fields("ATOMIC")
+            operand, compare = operand_fields(data, size)
+            old, new, writes = apply_to_line(value, op, size, 0, operand, compare)
+            if (old, new, writes) != (value, value + 1, True):
+                errors.append(f"ATOMIC on value {value} gives old {old} new {new}")
+            op, size, data = atomic_fields("CAS_FAIL")
+            operand, compare = operand_fields(data, size)
+            old, new, writes = apply_to_line(value, op, size, 0, operand, compare)
+            if writes or old != value:
+                errors.append(f"CAS_FAIL on value {value} writes {writes}")
 
-    # Values
-    for value in range(4):
-        op, size, data = atomic_fields("ATOMIC")
-        operand, compare = operand_fields(data, size)
-        old, new, writes = apply_to_line(value, op, size, 0, operand, compare)
-        if (old, new, writes) != (value, value + 1, True):
-            errors.append(f"ATOMIC on value {value} gives old {old} new {new}")
-        op, size, data = atomic_fields("CAS_FAIL")
-        operand, compare = operand_fields(data, size)
-        old, new, writes = apply_to_line(value, op, size, 0, operand, compare)
-        if writes or old != value:
-            errors.append(f"CAS_FAIL on value {value} writes {writes}")
-
-    # Placement
-    windows = WindowSet(True)
-    windows.windows[2] = Window(True, SHARED_WINDOW_BASE, SHARED_WINDOW_MB, SHARED_WINDOW_DPA)
-    filter_sets = 4096
-    for name, case in cases.items():
-        for slot in PASS_OFFSETS:
-            lines = case_lines(case, slot, filter_sets)
-            zero, one = lines[0], lines[1]
-            same_set = zero % filter_sets == one % filter_sets
-            same_page = zero >> 6 == one >> 6
-            placement = case.placement()
-            if zero == one or same_set != (placement == "set") or (placement == "page" and not same_page):
-                errors.append(f"{name} slot {slot}: lines {zero:#x} and {one:#x} placed wrongly")
-            if placement == "page" and any(line >> 6 != zero >> 6 for line in flip_lines(case, slot)):
-                errors.append(f"{name} slot {slot}: flip lines leave the page")
-            for line in lines.values():
-                address = (SHARED_WINDOW_BASE << 20) + ((line - shared_line(0)) << 6)
-                for host in HOSTS:
-                    if windows.translate(host, address) != line << 6:
-                        errors.append(f"{name}: line {line:#x} is not in the shared window of h{host}")
-    assert not errors, "; ".join(errors)
+        # Placement
+        windows = WindowSet(True)
+        windows.windows[2] = Window(True, SHARED_WINDOW_BASE, SHARED_WINDOW_MB, SHARED_WINDOW_DPA)
+        filter_sets = 4096
+        for name, case in cases.items():
+            for slot in PASS_OFFSETS:
+                lines = case_lines(case, slot, filter_sets)
+                zero, one = lines[0], lines[1]
+                same_set = zero % filter_sets == one % filter_sets
+                same_page = zero >> 6 == one >> 6
+                placement = case.placement()
+                if zero == one or same_set != (placement == "set") or (placement == "page" and not same_page):
+                    errors.append(f"{name} slot {slot}: lines {zero:#x} and {one:#x} placed wrongly")
+                if placement == "page" and any(line >> 6 != zero >> 6 for line in flip_lines(case, slot)):
+                    errors.append(f"{name} slot {slot}: flip lines leave the page")
+                for line in lines.values():
+                    address = (SHARED_WINDOW_BASE << 20) + ((line - shared_line(0)) << 6)
+                    for host in HOSTS:
+                        if windows.translate(host, address) != line << 6:
+                            errors.append(f"{name}: line {line:#x} is not in the shared window of h{host}")
+        assert not errors, "; ".join(errors)
 
 
 # CASES
-@cocotb.test()
-async def test_dirty_mark(dut):
+@pyuvm.test()
+class test_dirty_mark(CaseTest):
     """A modified line recalled by a shared read reaches memory before the reader retires (R4)."""
-    await replay(dut, "dirty_mark")
+
+    async def scenario(self, bench):
+        await replay(bench, "dirty_mark")
 
 
-@cocotb.test()
-async def test_evict_reserve(dut):
+@pyuvm.test()
+class test_evict_reserve(CaseTest):
     """An EVICT that crosses its own recall is answered at once and takes no entry (S6)."""
-    await replay(dut, "evict_reserve")
+
+    async def scenario(self, bench):
+        await replay(bench, "evict_reserve")
 
 
-@cocotb.test()
-async def test_lock_waiter_linked(dut):
+@pyuvm.test()
+class test_lock_waiter_linked(CaseTest):
     """An atomic that meets a locked page waits unlinked and runs after the flip (R1)."""
-    await replay(dut, "lock_waiter_linked")
+
+    async def scenario(self, bench):
+        await replay(bench, "lock_waiter_linked")
 
 
-@cocotb.test()
-async def test_lock_waiter_overtaken(dut):
+@pyuvm.test()
+class test_lock_waiter_overtaken(CaseTest):
     """A write arriving while lock waiters are linked stays behind them (S5)."""
-    await replay(dut, "lock_waiter_overtaken")
+
+    async def scenario(self, bench):
+        await replay(bench, "lock_waiter_overtaken")
 
 
-@cocotb.test()
-async def test_read_after_write_retired(dut):
+@pyuvm.test()
+class test_read_after_write_retired(CaseTest):
     """A shared read after a write whose response was held returns the written line (S1)."""
-    await replay(dut, "read_after_write_retired")
+
+    async def scenario(self, bench):
+        await replay(bench, "read_after_write_retired")
 
 
-@cocotb.test()
-async def test_set_inv_overtakes_grant(dut):
+@pyuvm.test()
+class test_set_inv_overtakes_grant(CaseTest):
     """A set invalidation never overtakes a grant decided for its set (R5)."""
-    await replay(dut, "set_inv_overtakes_grant")
+
+    async def scenario(self, bench):
+        await replay(bench, "set_inv_overtakes_grant")
 
 
-@cocotb.test()
-async def test_victim_link_race(dut):
+@pyuvm.test()
+class test_victim_link_race(CaseTest):
     """A write to the victim line allocated during the victim's pass waits for the recall (M1)."""
-    await replay(dut, "victim_link_race", watchdog_cycles=400_000)
+
+    watchdog_cycles = 400_000
+
+    async def scenario(self, bench):
+        await replay(bench, "victim_link_race")
 
 
-@cocotb.test()
-async def test_victim_with_waiting_request(dut):
+@pyuvm.test()
+class test_victim_with_waiting_request(CaseTest):
     """A write waiting on the victim line still finds the holder and snoops it (R3)."""
-    await replay(dut, "victim_with_waiting_request")
+
+    async def scenario(self, bench):
+        await replay(bench, "victim_with_waiting_request")
 
 
-@cocotb.test()
-async def test_writeback_after_timeout(dut):
+@pyuvm.test()
+class test_writeback_after_timeout(CaseTest):
     """A writeback from a host whose snoop timed out is discarded and logged (S4)."""
-    await replay(dut, "writeback_after_timeout")
+
+    async def scenario(self, bench):
+        await replay(bench, "writeback_after_timeout")
 
 
-@cocotb.test()
-async def test_writeback_before_pass(dut):
+@pyuvm.test()
+class test_writeback_before_pass(CaseTest):
     """A dirty writeback merges into the read waiting on its snoop (S2)."""
-    await replay(dut, "writeback_before_pass")
+
+    async def scenario(self, bench):
+        await replay(bench, "writeback_before_pass")
 
 
-@cocotb.test()
-async def test_writeback_reserve(dut):
+@pyuvm.test()
+class test_writeback_reserve(CaseTest):
     """A clean eviction takes the writeback reserve while the tracker is full (R2)."""
-    await replay(dut, "writeback_reserve")
+
+    async def scenario(self, bench):
+        await replay(bench, "writeback_reserve")
 
 
-@cocotb.test()
-async def test_writeback_under_set_inv(dut):
+@pyuvm.test()
+class test_writeback_under_set_inv(CaseTest):
     """A writeback with a quarantined snoop is discarded even under a live INV_SET (M2)."""
-    await replay(dut, "writeback_under_set_inv")
+
+    async def scenario(self, bench):
+        await replay(bench, "writeback_under_set_inv")

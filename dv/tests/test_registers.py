@@ -7,11 +7,13 @@ from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
+import pyuvm
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from env import DcohEnv, traffic
 from env.signals import value_of
+from env.uvm_env import BenchBaseTest, DcohBaseTest
 
 REPO = Path(__file__).resolve().parents[2]
 HEADER = REPO / "include" / "ak_dcoh_regs.h"
@@ -601,8 +603,9 @@ class Bench:
     """Clock, reset and quiet ports around the APB probe. The memory takes
     every command and never answers, which no register test needs."""
 
-    def __init__(self, dut):
+    def __init__(self, dut, watchdog_cycles):
         self.dut = dut
+        self.watchdog_cycles = watchdog_cycles
         self.build = build_of(dut)
         self.trackers = top_parameter("TRACKERS", 256)
         self.hosts = ["h0", "h1"] if self.build == "2h" else ["h0"]
@@ -622,10 +625,16 @@ class Bench:
         self.apb.check_waits()
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
 
-    def start(self):
+    def launch(self):
         self.drive_quiet_inputs()
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_PERIOD_PS, unit="ps").start())
         cocotb.start_soon(self._count_cycles())
+        cocotb.start_soon(self._watchdog())
+
+    async def _watchdog(self):
+        await ClockCycles(self.dut.clk, self.watchdog_cycles)
+        self.error(f"watchdog: test still running after {self.watchdog_cycles} cycles")
+        raise AssertionError("watchdog expired")
 
     def drive_quiet_inputs(self):
         dut = self.dut
@@ -688,436 +697,470 @@ class Bench:
             await self.apb.expect(word.address, expected[word.address], f"{what}, {word.label}")
 
 
+class RegisterTest(BenchBaseTest):
+    bench_class = Bench
+    start_options = None
+
+
 # TESTS
 
-@cocotb.test()
-async def test_header_against_block(dut):
+# QUARANTINE is clamped to the depth of the build's quarantine table
+QUARANTINE_DEPTH = {"1h": 64, "2h": 32}
+
+
+def read_back(register, value, build):
+    field = value & register.bits
+    if register.name == "QUARANTINE":
+        return min(field, QUARANTINE_DEPTH[build])
+    return field
+
+@pyuvm.test()
+class test_header_against_block(RegisterTest):
     """The software header agrees with the specification's map and with the block."""
-    bench = Bench(dut)
-    header = RegisterHeader(HEADER, {"AK_TRACKERS": f"{bench.trackers}u"})
-    for problem in compare_header(header, bench.build, bench.trackers):
-        bench.error(f"header: {problem}")
-    for problem in compile_header(bench.build, bench.trackers):
-        bench.error(f"header: {problem}")
 
-    bench.start()
-    await bench.bring_up()
-    fields = header_fields(header)
-    for name in sorted(header_register_names(header) & set(REGISTERS)):
-        register = REGISTERS[name]
-        reset = header_reset(header, register, bench.build)
-        if name == "STATUS":
-            reset |= header.value("AK_STATUS_INIT_DONE_MASK")
-        for instance, offset in enumerate(header_offsets(header, register)):
-            await bench.apb.expect(offset, reset, f"header reset of {name} instance {instance}")
+    async def scenario(self, bench):
+        header = RegisterHeader(HEADER, {"AK_TRACKERS": f"{bench.trackers}u"})
+        for problem in compare_header(header, bench.build, bench.trackers):
+            bench.error(f"header: {problem}")
+        for problem in compile_header(bench.build, bench.trackers):
+            bench.error(f"header: {problem}")
 
-    for name in sorted(header_register_names(header) & set(REGISTERS)):
-        register = REGISTERS[name]
-        if register.access != "RW":
-            continue
-        union = 0
-        for _, mask in fields.get(name, {}).values():
-            union |= mask
-        reset = header_reset(header, register, bench.build)
-        for instance, offset in enumerate(header_offsets(header, register)):
-            await bench.apb.write(offset, ALL_ONES)
-            await bench.apb.expect(offset, union, f"header fields of {name} instance {instance} after all ones")
-            await bench.apb.write(offset, reset)
-            await bench.apb.expect(offset, reset, f"{name} instance {instance} restored")
-    bench.check()
+        await bench.bring_up()
+        fields = header_fields(header)
+        for name in sorted(header_register_names(header) & set(REGISTERS)):
+            register = REGISTERS[name]
+            reset = header_reset(header, register, bench.build)
+            if name == "STATUS":
+                reset |= header.value("AK_STATUS_INIT_DONE_MASK")
+            for instance, offset in enumerate(header_offsets(header, register)):
+                await bench.apb.expect(offset, reset, f"header reset of {name} instance {instance}")
+
+        for name in sorted(header_register_names(header) & set(REGISTERS)):
+            register = REGISTERS[name]
+            if register.access != "RW":
+                continue
+            union = 0
+            for _, mask in fields.get(name, {}).values():
+                union |= mask
+            reset = header_reset(header, register, bench.build)
+            for instance, offset in enumerate(header_offsets(header, register)):
+                await bench.apb.write(offset, ALL_ONES)
+                await bench.apb.expect(offset, read_back(register, union, bench.build),
+                                       f"header fields of {name} instance {instance} after all ones")
+                await bench.apb.write(offset, reset)
+                await bench.apb.expect(offset, reset, f"{name} instance {instance} restored")
+        bench.check()
 
 
-@cocotb.test()
-async def test_reset_values(dut):
+@pyuvm.test()
+class test_reset_values(RegisterTest):
     """Every register reads its reset value, from random flops and again after writes."""
-    bench = Bench(dut)
-    bench.start()
-    rw_words = [word for word in map_words() if word.register.access == "RW"]
-    for round_index in range(2):
+
+    async def scenario(self, bench):
+        dut = bench.dut
+        rw_words = [word for word in map_words() if word.register.access == "RW"]
+        for round_index in range(2):
+            await bench.reset()
+            await ClockCycles(dut.clk, POST_RESET_CYCLES)
+            # INIT_DONE has only an upper bound on its rise, so it is not compared here
+            status = await bench.apb.read(REGISTERS["STATUS"].address)
+            if status & ~STATUS_INIT_DONE != STATUS_IDLE:
+                bench.error(f"round {round_index}: STATUS reads {status:#x} right after reset, expected IDLE only")
+            await bench.wait_init_done()
+            expected = expected_after_init(bench.build, bench.trackers)
+            await bench.check_map(expected, f"round {round_index} after reset")
+            for word in rw_words:
+                await bench.apb.write(word.address, ~expected[word.address] & word.register.bits)
+        bench.check()
+
+
+@pyuvm.test()
+class test_version_build_bits(RegisterTest):
+    """VERSION carries the version and the build bits of this top."""
+
+    async def scenario(self, bench):
+        dut = bench.dut
         await bench.reset()
         await ClockCycles(dut.clk, POST_RESET_CYCLES)
-        # INIT_DONE has only an upper bound on its rise, so it is not compared here
-        status = await bench.apb.read(REGISTERS["STATUS"].address)
-        if status & ~STATUS_INIT_DONE != STATUS_IDLE:
-            bench.error(f"round {round_index}: STATUS reads {status:#x} right after reset, expected IDLE only")
-        await bench.wait_init_done()
-        expected = expected_after_init(bench.build, bench.trackers)
-        await bench.check_map(expected, f"round {round_index} after reset")
-        for word in rw_words:
-            await bench.apb.write(word.address, ~expected[word.address] & word.register.bits)
-    bench.check()
+        version = await bench.apb.read(REGISTERS["VERSION"].address)
+        two_hosts = int(bench.build == "2h")
+        accel_port = int(hasattr(dut, "acc_awvalid"))
+        if version & 0xFF != VERSION_MINOR or (version >> 8) & 0xFF != VERSION_MAJOR:
+            bench.error(f"VERSION {version:#x}: expected version {VERSION_MAJOR}.{VERSION_MINOR}")
+        if bool(version & VERSION_TWO_HOSTS) != bool(two_hosts):
+            bench.error(f"VERSION {version:#x}: bit 16 should be {two_hosts} in the {bench.build} build")
+        if bool(version & VERSION_ACCEL_PORT) != bool(accel_port):
+            bench.error(f"VERSION {version:#x}: bit 17 should be {accel_port}, the top has{'' if accel_port else ' no'} accelerator port")
+        if version & ~0x3FFFF:
+            bench.error(f"VERSION {version:#x}: unused bits set")
+        bench.check()
 
 
-@cocotb.test()
-async def test_version_build_bits(dut):
-    """VERSION carries the version and the build bits of this top."""
-    bench = Bench(dut)
-    bench.start()
-    await bench.reset()
-    await ClockCycles(dut.clk, POST_RESET_CYCLES)
-    version = await bench.apb.read(REGISTERS["VERSION"].address)
-    two_hosts = int(bench.build == "2h")
-    accel_port = int(hasattr(dut, "acc_awvalid"))
-    if version & 0xFF != VERSION_MINOR or (version >> 8) & 0xFF != VERSION_MAJOR:
-        bench.error(f"VERSION {version:#x}: expected version {VERSION_MAJOR}.{VERSION_MINOR}")
-    if bool(version & VERSION_TWO_HOSTS) != bool(two_hosts):
-        bench.error(f"VERSION {version:#x}: bit 16 should be {two_hosts} in the {bench.build} build")
-    if bool(version & VERSION_ACCEL_PORT) != bool(accel_port):
-        bench.error(f"VERSION {version:#x}: bit 17 should be {accel_port}, the top has{'' if accel_port else ' no'} accelerator port")
-    if version & ~0x3FFFF:
-        bench.error(f"VERSION {version:#x}: unused bits set")
-    bench.check()
-
-
-@cocotb.test()
-async def test_register_access(dut):
+@pyuvm.test()
+class test_register_access(RegisterTest):
     """RW bits hold what is written, RO and cleared bits ignore writes, ELOG_POP reads 0."""
-    bench = Bench(dut)
-    bench.start()
-    await bench.bring_up()
-    apb = bench.apb
-    expected = expected_after_init(bench.build, bench.trackers)
-    status = REGISTERS["STATUS"].address
 
-    for word in map_words():
-        register = word.register
-        address = word.address
-        label = word.label
-        if register.access == "RW":
-            await apb.write(address, ALL_ONES)
-            await apb.expect(address, register.bits, f"{label} after all ones")
-            if register.name == "CTRL":
-                await apb.expect(status, STATUS_INIT_DONE | STATUS_ENABLED | STATUS_IDLE, "STATUS with ENABLE set")
-            if register.name == "IRQ_ENABLE":
-                await ClockCycles(dut.clk, IRQ_SETTLE_CYCLES)
-                if value_of(dut.irq) != 0:
-                    bench.error("irq is high with every enable set and IRQ_STATUS clear")
-            await apb.write(address, 0)
-            await apb.expect(address, 0, f"{label} after zeros")
-            if register.name == "CTRL":
-                await apb.expect(status, STATUS_INIT_DONE | STATUS_IDLE, "STATUS with ENABLE clear")
-            # The strobe is ignored, so a write with one strobe bit is a full word
-            pattern = bench.rng.getrandbits(32)
-            await apb.write(address, pattern, strobe=0x1)
-            await apb.expect(address, pattern & register.bits, f"{label} after {pattern:#x} with strobe 0x1")
-            await apb.write(address, expected[address])
-            await apb.expect(address, expected[address], f"{label} restored")
-        elif register.access == "RO":
-            for value in (ALL_ONES, 0, bench.rng.getrandbits(32)):
-                await apb.write(address, value)
-                await apb.expect(address, expected[address], f"read-only {label} after writing {value:#x}")
-        elif register.access == "WO":
-            await apb.expect(address, 0, f"write-only {label}")
-        elif register.access == "W1C":
-            await apb.write(address, ALL_ONES)
-            await apb.expect(address, 0, f"{label} after writing ones while clear")
+    async def scenario(self, bench):
+        dut = bench.dut
+        await bench.bring_up()
+        apb = bench.apb
+        expected = expected_after_init(bench.build, bench.trackers)
+        status = REGISTERS["STATUS"].address
 
-    # W1S with nothing written as 1
-    bias_clear = REGISTERS["BIAS_CLEAR"].address
-    event_clear = REGISTERS["EVENT_CLEAR"].address
-    commands = bench.memory_commands
-    await apb.write(bias_clear, 0)
-    await apb.write(event_clear, 0)
-    await ClockCycles(dut.clk, 64)
-    await apb.expect(bias_clear, 0, "BIAS_CLEAR after writing 0")
-    await apb.expect(event_clear, 0, "EVENT_CLEAR after writing 0")
-    if bench.memory_commands != commands:
-        bench.error("a write of 0 to BIAS_CLEAR or EVENT_CLEAR sent memory commands")
+        for word in map_words():
+            register = word.register
+            address = word.address
+            label = word.label
+            if register.access == "RW":
+                await apb.write(address, ALL_ONES)
+                await apb.expect(address, read_back(register, ALL_ONES, bench.build), f"{label} after all ones")
+                if register.name == "CTRL":
+                    await apb.expect(status, STATUS_INIT_DONE | STATUS_ENABLED | STATUS_IDLE, "STATUS with ENABLE set")
+                if register.name == "IRQ_ENABLE":
+                    await ClockCycles(dut.clk, IRQ_SETTLE_CYCLES)
+                    if value_of(dut.irq) != 0:
+                        bench.error("irq is high with every enable set and IRQ_STATUS clear")
+                await apb.write(address, 0)
+                await apb.expect(address, 0, f"{label} after zeros")
+                if register.name == "CTRL":
+                    await apb.expect(status, STATUS_INIT_DONE | STATUS_IDLE, "STATUS with ENABLE clear")
+                # The strobe is ignored, so a write with one strobe bit is a full word
+                pattern = bench.rng.getrandbits(32)
+                await apb.write(address, pattern, strobe=0x1)
+                await apb.expect(address, read_back(register, pattern, bench.build),
+                                 f"{label} after {pattern:#x} with strobe 0x1")
+                await apb.write(address, expected[address])
+                await apb.expect(address, expected[address], f"{label} restored")
+            elif register.access == "RO":
+                for value in (ALL_ONES, 0, bench.rng.getrandbits(32)):
+                    await apb.write(address, value)
+                    await apb.expect(address, expected[address], f"read-only {label} after writing {value:#x}")
+            elif register.access == "WO":
+                await apb.expect(address, 0, f"write-only {label}")
+            elif register.access == "W1C":
+                await apb.write(address, ALL_ONES)
+                await apb.expect(address, 0, f"{label} after writing ones while clear")
 
-    # ELOG_POP on an empty log
-    await apb.write(REGISTERS["ELOG_POP"].address, ALL_ONES)
-    await apb.expect(REGISTERS["ELOG_STATUS"].address, 0, "ELOG_STATUS after a pop of the empty log")
+        # W1S with nothing written as 1
+        bias_clear = REGISTERS["BIAS_CLEAR"].address
+        event_clear = REGISTERS["EVENT_CLEAR"].address
+        commands = bench.memory_commands
+        await apb.write(bias_clear, 0)
+        await apb.write(event_clear, 0)
+        await ClockCycles(dut.clk, 64)
+        await apb.expect(bias_clear, 0, "BIAS_CLEAR after writing 0")
+        await apb.expect(event_clear, 0, "EVENT_CLEAR after writing 0")
+        if bench.memory_commands != commands:
+            bench.error("a write of 0 to BIAS_CLEAR or EVENT_CLEAR sent memory commands")
 
-    event_count = REGISTERS["EVENT_COUNT"]
-    for event in range(len(EVENTS), EVENT_COUNTERS):
-        await apb.expect(event_count.address + 4 * event, 0, f"EVENT_COUNT_{event}")
-    await bench.check_map(expected, "after the access checks")
-    bench.check()
+        # ELOG_POP on an empty log
+        await apb.write(REGISTERS["ELOG_POP"].address, ALL_ONES)
+        await apb.expect(REGISTERS["ELOG_STATUS"].address, 0, "ELOG_STATUS after a pop of the empty log")
+
+        event_count = REGISTERS["EVENT_COUNT"]
+        for event in range(len(EVENTS), EVENT_COUNTERS):
+            await apb.expect(event_count.address + 4 * event, 0, f"EVENT_COUNT_{event}")
+        await bench.check_map(expected, "after the access checks")
+        bench.check()
 
 
-@cocotb.test()
-async def test_error_responses(dut):
+@pyuvm.test()
+class test_error_responses(RegisterTest):
     """Unaligned and unmapped addresses give PSLVERR, read 0 and write nothing."""
-    bench = Bench(dut)
-    bench.start()
-    await bench.bring_up()
-    apb = bench.apb
-    expected = expected_after_init(bench.build, bench.trackers)
-    mapped = set(expected)
-    unmapped = [address for address in range(0, SPACE_SIZE, SWEEP_STEP) if address not in mapped]
-    unaligned = [address + offset for address in sorted(mapped) for offset in (1, 2, 3)]
-    if len(unmapped) + len(mapped) != SPACE_SIZE // SWEEP_STEP:
-        bench.error("the sweep does not cover the space")
 
-    for pattern in (ALL_ONES, 0):
-        for address in unmapped + unaligned:
-            await apb.write(address, pattern, error=1)
-            await apb.read(address, error=1)
-        await bench.check_map(expected, f"after writing {pattern:#x} to every unmapped and unaligned address")
-    dut._log.info("swept %d unmapped words and %d unaligned addresses", len(unmapped), len(unaligned))
-    bench.check()
+    async def scenario(self, bench):
+        dut = bench.dut
+        await bench.bring_up()
+        apb = bench.apb
+        expected = expected_after_init(bench.build, bench.trackers)
+        mapped = set(expected)
+        unmapped = [address for address in range(0, SPACE_SIZE, SWEEP_STEP) if address not in mapped]
+        unaligned = [address + offset for address in sorted(mapped) for offset in (1, 2, 3)]
+        if len(unmapped) + len(mapped) != SPACE_SIZE // SWEEP_STEP:
+            bench.error("the sweep does not cover the space")
+
+        for pattern in (ALL_ONES, 0):
+            for address in unmapped + unaligned:
+                await apb.write(address, pattern, error=1)
+                await apb.read(address, error=1)
+            await bench.check_map(expected, f"after writing {pattern:#x} to every unmapped and unaligned address")
+        dut._log.info("swept %d unmapped words and %d unaligned addresses", len(unmapped), len(unaligned))
+        bench.check()
 
 
-@cocotb.test()
-async def test_transfer_in_first_cycle(dut):
+@pyuvm.test()
+class test_transfer_in_first_cycle(RegisterTest):
     """A transfer whose setup phase is the first cycle out of reset completes normally."""
-    bench = Bench(dut)
-    bench.start()
-    apb = bench.apb
-    identifier = REGISTERS["ID"]
-    irq_enable = REGISTERS["IRQ_ENABLE"].address
 
-    await bench.reset()
-    completion = await apb.transfer(identifier.address, False)
-    if completion.error != 0 or completion.data != identifier.reset:
-        bench.error(
-            f"ID read in the first cycle: data {completion.data:#x} PSLVERR {completion.error}, "
-            f"expected {identifier.reset:#x} without error"
-        )
+    async def scenario(self, bench):
+        apb = bench.apb
+        identifier = REGISTERS["ID"]
+        irq_enable = REGISTERS["IRQ_ENABLE"].address
 
-    await bench.reset()
-    pattern = 0xA
-    completion = await apb.transfer(irq_enable, True, pattern)
-    if completion.error != 0:
-        bench.error("IRQ_ENABLE write in the first cycle ended with PSLVERR")
-    await apb.expect(irq_enable, pattern, "IRQ_ENABLE written in the first cycle")
-    bench.check()
+        await bench.reset()
+        completion = await apb.transfer(identifier.address, False)
+        if completion.error != 0 or completion.data != identifier.reset:
+            bench.error(
+                f"ID read in the first cycle: data {completion.data:#x} PSLVERR {completion.error}, "
+                f"expected {identifier.reset:#x} without error"
+            )
+
+        await bench.reset()
+        pattern = 0xA
+        completion = await apb.transfer(irq_enable, True, pattern)
+        if completion.error != 0:
+            bench.error("IRQ_ENABLE write in the first cycle ended with PSLVERR")
+        await apb.expect(irq_enable, pattern, "IRQ_ENABLE written in the first cycle")
+        bench.check()
 
 
 # TESTS WITH TRAFFIC
 
-async def start_env(dut, enable=True, watchdog_cycles=100_000):
-    env = DcohEnv(dut, watchdog_cycles=watchdog_cycles)
-    env.launch()
-    await env.reset()
-    env.reset_end = env.cycle
-    await env.wait_init_done()
-    if enable:
-        await env.set_default_windows()
-        await env.enable()
-    return env, ApbProbe(dut, env.error)
+class RegisterTrafficEnv(DcohEnv):
+    """Notes the cycle reset ends, which ELOG_CYCLE counts from."""
+
+    async def reset(self, cycles=8, check=True):
+        await super().reset(cycles, check)
+        self.reset_end = self.cycle
 
 
-@cocotb.test()
-async def test_write_one_to_clear(dut):
+class RegisterTrafficTest(DcohBaseTest):
+    watchdog_cycles = 100_000
+    start_options = {"check_reset": True}
+    bench_class = RegisterTrafficEnv
+
+
+@pyuvm.test()
+class test_write_one_to_clear(RegisterTrafficTest):
     """IRQ_STATUS and ELOG_STICKY clear only the bits written as 1."""
-    env, apb = await start_env(dut)
-    window_class = ERROR_CLASSES["ElogWindow"]
-    contained_class = ERROR_CLASSES["ElogContained"]
-    irq_status = REGISTERS["IRQ_STATUS"].address
-    irq_enable = REGISTERS["IRQ_ENABLE"].address
-    sticky = REGISTERS["ELOG_STICKY"].address
 
-    # One window fault contains host 0, and the rest of its messages overflow the log
-    await apb.write(REGISTERS["CONTAIN_MASK"].address, 1 << window_class)
-    env.model.contain_mask = 1 << window_class
-    fault = traffic.faulty(env, env.rng, 0, 0, "window")
-    env.send(fault)
-    await env.wait_quiet()
-    await ClockCycles(dut.clk, 32)
-    await apb.expect(REGISTERS["CONTAIN"].address, 1 << SOURCES["HOST0"], "CONTAIN after the window fault")
-    await apb.expect(irq_status, IRQ_ERROR_LOGGED | IRQ_CONTAINED, "IRQ_STATUS after the window fault")
-    read_cycle = env.cycle
+    async def scenario(self, env):
+        dut = env.dut
+        apb = ApbProbe(env.dut, env.error)
+        window_class = ERROR_CLASSES["ElogWindow"]
+        contained_class = ERROR_CLASSES["ElogContained"]
+        irq_status = REGISTERS["IRQ_STATUS"].address
+        irq_enable = REGISTERS["IRQ_ENABLE"].address
+        sticky = REGISTERS["ELOG_STICKY"].address
 
-    head = await apb.read(REGISTERS["ELOG_HEAD0"].address)
-    want = window_class | (SOURCES["HOST0"] << 8) | (fault.tag << 16)
-    if head != want:
-        env.error(f"ELOG_HEAD0 {head:#x}, expected {want:#x} (class, source, tag)")
-    await apb.expect(REGISTERS["ELOG_ADDR_LO"].address, fault.addr & 0xFFFFFFFF, "ELOG_ADDR_LO")
-    await apb.expect(REGISTERS["ELOG_ADDR_HI"].address, fault.addr >> 32, "ELOG_ADDR_HI")
-    logged = await apb.read(REGISTERS["ELOG_CYCLE"].address)
-    earliest = fault.accept_cycle - env.reset_end - 4
-    latest = read_cycle - env.reset_end + 4
-    if not earliest <= logged <= latest:
-        env.error(f"ELOG_CYCLE {logged}, expected between {earliest} and {latest}")
-    await apb.expect(REGISTERS["ELOG_POP"].address, 0, "ELOG_POP with entries held")
+        # One window fault contains host 0, and the rest of its messages overflow the log
+        await apb.write(REGISTERS["CONTAIN_MASK"].address, 1 << window_class)
+        env.model.contain_mask = 1 << window_class
+        fault = traffic.faulty(env, env.rng, 0, 0, "window")
+        env.send(fault)
+        await env.wait_quiet()
+        await ClockCycles(dut.clk, 32)
+        await apb.expect(REGISTERS["CONTAIN"].address, 1 << SOURCES["HOST0"], "CONTAIN after the window fault")
+        await apb.expect(irq_status, IRQ_ERROR_LOGGED | IRQ_CONTAINED, "IRQ_STATUS after the window fault")
+        read_cycle = env.cycle
 
-    contained = ELOG_DEPTH + 1
-    for line in range(contained):
-        env.send(traffic.read(env, 0, line))
-    await env.wait_quiet()
-    await ClockCycles(dut.clk, 32)
-    lost = 1 + contained - ELOG_DEPTH
-    await apb.expect(REGISTERS["ELOG_STATUS"].address, ELOG_DEPTH | (lost << ELOG_LOST_SHIFT), "ELOG_STATUS when full")
-    both = (1 << window_class) | (1 << contained_class)
-    await apb.expect(sticky, both, "ELOG_STICKY")
-    set_bits = IRQ_ERROR_LOGGED | IRQ_ELOG_OVERFLOW | IRQ_CONTAINED
-    await apb.expect(irq_status, set_bits, "IRQ_STATUS with the log overflowed")
-    if value_of(dut.irq) != 0:
-        env.error("irq is high with IRQ_ENABLE clear")
+        head = await apb.read(REGISTERS["ELOG_HEAD0"].address)
+        want = window_class | (SOURCES["HOST0"] << 8) | (fault.tag << 16)
+        if head != want:
+            env.error(f"ELOG_HEAD0 {head:#x}, expected {want:#x} (class, source, tag)")
+        await apb.expect(REGISTERS["ELOG_ADDR_LO"].address, fault.addr & 0xFFFFFFFF, "ELOG_ADDR_LO")
+        await apb.expect(REGISTERS["ELOG_ADDR_HI"].address, fault.addr >> 32, "ELOG_ADDR_HI")
+        logged = await apb.read(REGISTERS["ELOG_CYCLE"].address)
+        earliest = fault.accept_cycle - env.reset_end - 4
+        latest = read_cycle - env.reset_end + 4
+        if not earliest <= logged <= latest:
+            env.error(f"ELOG_CYCLE {logged}, expected between {earliest} and {latest}")
+        await apb.expect(REGISTERS["ELOG_POP"].address, 0, "ELOG_POP with entries held")
 
-    # IRQ_STATUS, with irq following the enabled bits
-    await apb.write(irq_enable, IRQ_ELOG_OVERFLOW)
-    await ClockCycles(dut.clk, IRQ_SETTLE_CYCLES)
-    if value_of(dut.irq) != 1:
-        env.error("irq is low with ELOG_OVERFLOW set and enabled")
-    steps = [
-        (0, set_bits),
-        (IRQ_SNOOP_TIMEOUT, set_bits),
-        (IRQ_ERROR_LOGGED, IRQ_ELOG_OVERFLOW | IRQ_CONTAINED),
-        (~IRQ_ELOG_OVERFLOW & ALL_ONES, IRQ_ELOG_OVERFLOW),
-        (IRQ_ELOG_OVERFLOW, 0),
-    ]
-    for written, remaining in steps:
-        await apb.write(irq_status, written)
-        await apb.expect(irq_status, remaining, f"IRQ_STATUS after writing {written:#x}")
-        want_irq = int(bool(remaining & IRQ_ELOG_OVERFLOW))
-        if value_of(dut.irq) != want_irq:
-            env.error(f"irq {value_of(dut.irq)} with IRQ_STATUS {remaining:#x} and only ELOG_OVERFLOW enabled")
+        contained = ELOG_DEPTH + 1
+        for line in range(contained):
+            env.send(traffic.read(env, 0, line))
+        await env.wait_quiet()
+        await ClockCycles(dut.clk, 32)
+        lost = 1 + contained - ELOG_DEPTH
+        await apb.expect(REGISTERS["ELOG_STATUS"].address, ELOG_DEPTH | (lost << ELOG_LOST_SHIFT), "ELOG_STATUS when full")
+        both = (1 << window_class) | (1 << contained_class)
+        await apb.expect(sticky, both, "ELOG_STICKY")
+        set_bits = IRQ_ERROR_LOGGED | IRQ_ELOG_OVERFLOW | IRQ_CONTAINED
+        await apb.expect(irq_status, set_bits, "IRQ_STATUS with the log overflowed")
+        if value_of(dut.irq) != 0:
+            env.error("irq is high with IRQ_ENABLE clear")
 
-    # ELOG_STICKY
-    steps = [
-        (0, both),
-        (1 << ERROR_CLASSES["ElogOpcode"], both),
-        (1 << window_class, 1 << contained_class),
-        (~(1 << contained_class) & ALL_ONES, 1 << contained_class),
-        (1 << contained_class, 0),
-    ]
-    for written, remaining in steps:
-        await apb.write(sticky, written)
-        await apb.expect(sticky, remaining, f"ELOG_STICKY after writing {written:#x}")
+        # IRQ_STATUS, with irq following the enabled bits
+        await apb.write(irq_enable, IRQ_ELOG_OVERFLOW)
+        await ClockCycles(dut.clk, IRQ_SETTLE_CYCLES)
+        if value_of(dut.irq) != 1:
+            env.error("irq is low with ELOG_OVERFLOW set and enabled")
+        steps = [
+            (0, set_bits),
+            (IRQ_SNOOP_TIMEOUT, set_bits),
+            (IRQ_ERROR_LOGGED, IRQ_ELOG_OVERFLOW | IRQ_CONTAINED),
+            (~IRQ_ELOG_OVERFLOW & ALL_ONES, IRQ_ELOG_OVERFLOW),
+            (IRQ_ELOG_OVERFLOW, 0),
+        ]
+        for written, remaining in steps:
+            await apb.write(irq_status, written)
+            await apb.expect(irq_status, remaining, f"IRQ_STATUS after writing {written:#x}")
+            want_irq = int(bool(remaining & IRQ_ELOG_OVERFLOW))
+            if value_of(dut.irq) != want_irq:
+                env.error(f"irq {value_of(dut.irq)} with IRQ_STATUS {remaining:#x} and only ELOG_OVERFLOW enabled")
 
-    # Popping leaves the lost count and empties the head registers at the end
-    await apb.write(REGISTERS["ELOG_POP"].address, 0)
-    head = await apb.read(REGISTERS["ELOG_HEAD0"].address)
-    if head & 0x1F != contained_class:
-        env.error(f"ELOG_HEAD0 {head:#x} after one pop, expected class {contained_class}")
-    for count in range(ELOG_DEPTH - 1, 0, -1):
+        # ELOG_STICKY
+        steps = [
+            (0, both),
+            (1 << ERROR_CLASSES["ElogOpcode"], both),
+            (1 << window_class, 1 << contained_class),
+            (~(1 << contained_class) & ALL_ONES, 1 << contained_class),
+            (1 << contained_class, 0),
+        ]
+        for written, remaining in steps:
+            await apb.write(sticky, written)
+            await apb.expect(sticky, remaining, f"ELOG_STICKY after writing {written:#x}")
+
+        # Popping leaves the lost count and empties the head registers at the end
+        await apb.write(REGISTERS["ELOG_POP"].address, 0)
+        head = await apb.read(REGISTERS["ELOG_HEAD0"].address)
+        if head & 0x1F != contained_class:
+            env.error(f"ELOG_HEAD0 {head:#x} after one pop, expected class {contained_class}")
+        for count in range(ELOG_DEPTH - 1, 0, -1):
+            status = await apb.read(REGISTERS["ELOG_STATUS"].address)
+            if status & ELOG_HELD_MASK != count:
+                env.error(f"ELOG_STATUS {status:#x}, expected {count} held")
+                break
+            await apb.write(REGISTERS["ELOG_POP"].address, ALL_ONES)
         status = await apb.read(REGISTERS["ELOG_STATUS"].address)
-        if status & ELOG_HELD_MASK != count:
-            env.error(f"ELOG_STATUS {status:#x}, expected {count} held")
-            break
-        await apb.write(REGISTERS["ELOG_POP"].address, ALL_ONES)
-    status = await apb.read(REGISTERS["ELOG_STATUS"].address)
-    if status & ELOG_HELD_MASK != 0:
-        env.error(f"ELOG_STATUS {status:#x} after popping every entry")
-    for name in ("ELOG_HEAD0", "ELOG_ADDR_LO", "ELOG_ADDR_HI", "ELOG_CYCLE"):
-        await apb.expect(REGISTERS[name].address, 0, f"{name} with the log empty")
-    await apb.write(REGISTERS["ELOG_POP"].address, 0)
-    await apb.expect(REGISTERS["ELOG_STATUS"].address, status, "ELOG_STATUS after a pop of the empty log")
+        if status & ELOG_HELD_MASK != 0:
+            env.error(f"ELOG_STATUS {status:#x} after popping every entry")
+        for name in ("ELOG_HEAD0", "ELOG_ADDR_LO", "ELOG_ADDR_HI", "ELOG_CYCLE"):
+            await apb.expect(REGISTERS[name].address, 0, f"{name} with the log empty")
+        await apb.write(REGISTERS["ELOG_POP"].address, 0)
+        await apb.expect(REGISTERS["ELOG_STATUS"].address, status, "ELOG_STATUS after a pop of the empty log")
 
-    await apb.write(REGISTERS["CONTAIN"].address, 0)
-    await apb.write(REGISTERS["CONTAIN_MASK"].address, 0)
-    env.model.contained[0] = False
-    env.model.contain_mask = 0
-    await apb.expect(irq_status, 0, "IRQ_STATUS at the end")
-    apb.check_waits()
-    env.check()
+        await apb.write(REGISTERS["CONTAIN"].address, 0)
+        await apb.write(REGISTERS["CONTAIN_MASK"].address, 0)
+        env.model.contained[0] = False
+        env.model.contain_mask = 0
+        await apb.expect(irq_status, 0, "IRQ_STATUS at the end")
+        apb.check_waits()
+        env.check()
 
 
-@cocotb.test()
-async def test_event_clear(dut):
+@pyuvm.test()
+class test_event_clear(RegisterTrafficTest):
     """A 1 written to EVENT_CLEAR zeroes every counter, other writes leave them."""
-    env, apb = await start_env(dut)
-    counters = [REGISTERS["EVENT_COUNT"].address + 4 * event for event in range(EVENT_COUNTERS)]
-    clear = REGISTERS["EVENT_CLEAR"].address
 
-    def memory_counts():
-        return (sum(channel.read_count for channel in env.memory), sum(channel.write_count for channel in env.memory))
+    async def scenario(self, env):
+        dut = env.dut
+        apb = ApbProbe(env.dut, env.error)
+        counters = [REGISTERS["EVENT_COUNT"].address + 4 * event for event in range(EVENT_COUNTERS)]
+        clear = REGISTERS["EVENT_CLEAR"].address
 
-    async def check_counters(want, what):
-        for event, address in enumerate(counters):
-            await apb.expect(address, want.get(event, 0), f"EVENT_COUNT_{event} {what}")
+        def memory_counts():
+            return (sum(channel.read_count for channel in env.memory), sum(channel.write_count for channel in env.memory))
 
-    lines = 6
-    for line in range(lines):
-        env.send(traffic.read(env, 0, line))
-        env.send(traffic.write(env, 0, 64 + line, env.rng.getrandbits(512)))
-    await env.wait_quiet()
-    await ClockCycles(dut.clk, 16)
-    reads, writes = memory_counts()
-    if reads == 0 or writes == 0:
-        env.error(f"the memory saw {reads} reads and {writes} writes")
-    counts = {EVENTS["HOST0_REQUEST"]: 2 * lines, EVENTS["MEM_READ"]: reads, EVENTS["MEM_WRITE"]: writes}
-    await check_counters(counts, "after traffic")
+        async def check_counters(want, what):
+            for event, address in enumerate(counters):
+                await apb.expect(address, want.get(event, 0), f"EVENT_COUNT_{event} {what}")
 
-    await apb.write(clear, 0)
-    await check_counters(counts, "after writing 0 to EVENT_CLEAR")
-    await apb.write(clear, ALL_ONES & ~1)
-    await check_counters(counts, "after writing EVENT_CLEAR with bit 0 clear")
-    await apb.write(clear, 1)
-    await check_counters({}, "after EVENT_CLEAR")
+        lines = 6
+        for line in range(lines):
+            env.send(traffic.read(env, 0, line))
+            env.send(traffic.write(env, 0, 64 + line, env.rng.getrandbits(512)))
+        await env.wait_quiet()
+        await ClockCycles(dut.clk, 16)
+        reads, writes = memory_counts()
+        if reads == 0 or writes == 0:
+            env.error(f"the memory saw {reads} reads and {writes} writes")
+        counts = {EVENTS["HOST0_REQUEST"]: 2 * lines, EVENTS["MEM_READ"]: reads, EVENTS["MEM_WRITE"]: writes}
+        await check_counters(counts, "after traffic")
 
-    env.send(traffic.read(env, 0, lines))
-    await env.wait_quiet()
-    await ClockCycles(dut.clk, 16)
-    after_reads, after_writes = memory_counts()
-    counts = {EVENTS["HOST0_REQUEST"]: 1, EVENTS["MEM_READ"]: after_reads - reads, EVENTS["MEM_WRITE"]: after_writes - writes}
-    await check_counters(counts, "counting again after the clear")
-    apb.check_waits()
-    env.check()
+        await apb.write(clear, 0)
+        await check_counters(counts, "after writing 0 to EVENT_CLEAR")
+        await apb.write(clear, ALL_ONES & ~1)
+        await check_counters(counts, "after writing EVENT_CLEAR with bit 0 clear")
+        await apb.write(clear, 1)
+        await check_counters({}, "after EVENT_CLEAR")
+
+        env.send(traffic.read(env, 0, lines))
+        await env.wait_quiet()
+        await ClockCycles(dut.clk, 16)
+        after_reads, after_writes = memory_counts()
+        counts = {EVENTS["HOST0_REQUEST"]: 1, EVENTS["MEM_READ"]: after_reads - reads, EVENTS["MEM_WRITE"]: after_writes - writes}
+        await check_counters(counts, "counting again after the clear")
+        apb.check_waits()
+        env.check()
 
 
-@cocotb.test()
-async def test_bias_clear(dut):
+@pyuvm.test()
+class test_bias_clear(RegisterTrafficTest):
     """BIAS_CLEAR zeroes the table and reads 1 until every write response is back."""
-    env, apb = await start_env(dut, enable=False)
-    base_mb = 0x010
-    size_mb = 1
-    first_line = (base_mb << 20) >> 6
-    table_lines = (size_mb << 20) >> 6
-    table = range(first_line, first_line + table_lines)
-    written = {}
-    outside = []
-    responses = [0]
-    pass_response = env.on_memory_write_response
 
-    def on_write(line, data, poison):
-        if line in table:
-            written[line] = written.get(line, 0) + 1
+    start_options = {"enable": False, "windows": False, "check_reset": True}
+
+    async def scenario(self, env):
+        dut = env.dut
+        apb = ApbProbe(env.dut, env.error)
+        base_mb = 0x010
+        size_mb = 1
+        first_line = (base_mb << 20) >> 6
+        table_lines = (size_mb << 20) >> 6
+        table = range(first_line, first_line + table_lines)
+        written = {}
+        outside = []
+        responses = [0]
+        pass_response = env.on_memory_write_response
+
+        def on_write(line, data, poison):
+            if line in table:
+                written[line] = written.get(line, 0) + 1
+                if data != 0 or poison:
+                    env.error(f"bias clear wrote line {line:#x} with data {data:#x} poison {poison}")
+            else:
+                outside.append(line)
+
+        def on_response(line):
+            responses[0] += 1
+            pass_response(line)
+
+        env.on_memory_write = on_write
+        env.on_memory_write_response = on_response
+        clear = REGISTERS["BIAS_CLEAR"].address
+        await apb.write(REGISTERS["BIAS_BASE"].address, base_mb)
+        await apb.write(REGISTERS["BIAS_SIZE"].address, size_mb)
+
+        await apb.write(clear, 0)
+        await ClockCycles(dut.clk, 64)
+        await apb.expect(clear, 0, "BIAS_CLEAR after writing 0")
+        if written or outside:
+            env.error("writing 0 to BIAS_CLEAR started memory writes")
+
+        await apb.write(clear, 1)
+        started = env.cycle
+        await apb.expect(clear, 1, "BIAS_CLEAR right after the start")
+        # Back-to-back reads, so that a 0 read early is seen within a few cycles.
+        # Two channels take a line each per cycle at best, and four times the line
+        # count leaves room for a clear at a quarter of that rate.
+        limit = 4 * table_lines
+        while True:
+            value = await apb.read(clear)
+            if value == 0:
+                break
+            if value != 1:
+                env.error(f"BIAS_CLEAR reads {value:#x}")
+                break
+            if env.cycle - started > limit:
+                env.error(f"BIAS_CLEAR still reads 1 after {limit} cycles, {len(written)} of {table_lines} lines written")
+                break
+        waited = env.cycle - started
+
+        total = sum(written.values())
+        if responses[0] != total + len(outside) or any(channel.outstanding() for channel in env.memory):
+            env.error(f"BIAS_CLEAR read 0 with {responses[0]} of {total + len(outside)} write responses returned")
+        if len(written) != table_lines:
+            env.error(f"the clear wrote {len(written)} of {table_lines} table lines")
+        if outside:
+            env.error(f"the clear wrote {len(outside)} lines outside the table, first {outside[0]:#x}")
+        for line in table:
+            data, poison = env.store.read(line)
             if data != 0 or poison:
-                env.error(f"bias clear wrote line {line:#x} with data {data:#x} poison {poison}")
-        else:
-            outside.append(line)
-
-    def on_response(line):
-        responses[0] += 1
-        pass_response(line)
-
-    env.on_memory_write = on_write
-    env.on_memory_write_response = on_response
-    clear = REGISTERS["BIAS_CLEAR"].address
-    await apb.write(REGISTERS["BIAS_BASE"].address, base_mb)
-    await apb.write(REGISTERS["BIAS_SIZE"].address, size_mb)
-
-    await apb.write(clear, 0)
-    await ClockCycles(dut.clk, 64)
-    await apb.expect(clear, 0, "BIAS_CLEAR after writing 0")
-    if written or outside:
-        env.error("writing 0 to BIAS_CLEAR started memory writes")
-
-    await apb.write(clear, 1)
-    started = env.cycle
-    await apb.expect(clear, 1, "BIAS_CLEAR right after the start")
-    # Back-to-back reads, so that a 0 read early is seen within a few cycles.
-    # Two channels take a line each per cycle at best, and four times the line
-    # count leaves room for a clear at a quarter of that rate.
-    limit = 4 * table_lines
-    while True:
-        value = await apb.read(clear)
-        if value == 0:
-            break
-        if value != 1:
-            env.error(f"BIAS_CLEAR reads {value:#x}")
-            break
-        if env.cycle - started > limit:
-            env.error(f"BIAS_CLEAR still reads 1 after {limit} cycles, {len(written)} of {table_lines} lines written")
-            break
-    waited = env.cycle - started
-
-    total = sum(written.values())
-    if responses[0] != total + len(outside) or any(channel.outstanding() for channel in env.memory):
-        env.error(f"BIAS_CLEAR read 0 with {responses[0]} of {total + len(outside)} write responses returned")
-    if len(written) != table_lines:
-        env.error(f"the clear wrote {len(written)} of {table_lines} table lines")
-    if outside:
-        env.error(f"the clear wrote {len(outside)} lines outside the table, first {outside[0]:#x}")
-    for line in table:
-        data, poison = env.store.read(line)
-        if data != 0 or poison:
-            env.error(f"table line {line:#x} holds {data:#x} poison {poison} after the clear")
-            break
-    await apb.expect(clear, 0, "BIAS_CLEAR after the clear")
-    env.log.info("bias clear of %d lines took about %d cycles", table_lines, waited)
-    apb.check_waits()
-    env.check()
+                env.error(f"table line {line:#x} holds {data:#x} poison {poison} after the clear")
+                break
+        await apb.expect(clear, 0, "BIAS_CLEAR after the clear")
+        env.log.info("bias clear of %d lines took about %d cycles", table_lines, waited)
+        apb.check_waits()
+        env.check()

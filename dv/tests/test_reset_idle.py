@@ -1,7 +1,10 @@
 import cocotb
+import pyuvm
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
+
+from env.uvm_env import BenchBaseTest
 
 CLOCK_PERIOD_NS = 2.5
 RESET_CYCLES = 20
@@ -18,6 +21,7 @@ CREDIT_GRANTS = 8
 ID_ADDRESS = 0x000
 ID_VALUE = int.from_bytes(b"AKDC", "big")
 APB_MAX_WAIT_STATES = 1
+WATCHDOG_CYCLES = 20_000
 
 
 # PORT LISTS
@@ -194,44 +198,66 @@ async def grant_credits(dut):
             getattr(dut, f"{host}_{channel}_credit").value = 0
 
 
-async def start_bench(dut):
-    drive_idle_inputs(dut)
-    dut.rst_n.value = 0
-    cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
-    apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk,
-                    timeout_max=APB_MAX_WAIT_STATES + 1)
-    quiet = QuietChecker(dut)
-    trace = ApbTrace(dut)
-    cocotb.start_soon(quiet.run())
-    cocotb.start_soon(trace.run())
-    return apb, quiet, trace
+class ResetBench:
+    """Idle inputs, clock, APB master and the two checkers, with reset held."""
+
+    def __init__(self, dut, watchdog_cycles):
+        self.dut = dut
+        self.watchdog_cycles = watchdog_cycles
+
+    def launch(self):
+        dut = self.dut
+        drive_idle_inputs(dut)
+        dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk,
+                             timeout_max=APB_MAX_WAIT_STATES + 1)
+        self.quiet = QuietChecker(dut)
+        self.trace = ApbTrace(dut)
+        cocotb.start_soon(self.quiet.run())
+        cocotb.start_soon(self.trace.run())
+        cocotb.start_soon(self._watchdog())
+
+    async def _watchdog(self):
+        await ClockCycles(self.dut.clk, self.watchdog_cycles)
+        raise AssertionError(f"watchdog: test still running after {self.watchdog_cycles} cycles")
+
+
+class ResetIdleTest(BenchBaseTest):
+    watchdog_cycles = WATCHDOG_CYCLES
+    bench_class = ResetBench
+    start_options = None
 
 
 # TESTS
 
-@cocotb.test()
-async def test_closed_until_enable(dut):
+@pyuvm.test()
+class test_closed_until_enable(ResetIdleTest):
     """Ports stay closed in reset and after it while the enable bit is
     clear, and the identification register answers at once."""
-    apb, quiet, trace = await start_bench(dut)
 
-    await reset_and_read_id(dut, apb, quiet, trace)
-    await grant_credits(dut)
-    await ClockCycles(dut.clk, IDLE_CYCLES)
-    quiet.report()
+    async def scenario(self, bench):
+        dut, apb, quiet, trace = bench.dut, bench.apb, bench.quiet, bench.trace
+
+        await reset_and_read_id(dut, apb, quiet, trace)
+        await grant_credits(dut)
+        await ClockCycles(dut.clk, IDLE_CYCLES)
+        quiet.report()
 
 
-@cocotb.test()
-async def test_second_reset(dut):
+@pyuvm.test()
+class test_second_reset(ResetIdleTest):
     """A second reset closes the ports again and the first access after it
     is answered like the first."""
-    apb, quiet, trace = await start_bench(dut)
 
-    await reset_and_read_id(dut, apb, quiet, trace)
-    await grant_credits(dut)
-    await ClockCycles(dut.clk, IDLE_CYCLES // 4)
+    async def scenario(self, bench):
+        dut, apb, quiet, trace = bench.dut, bench.apb, bench.quiet, bench.trace
 
-    await reset_and_read_id(dut, apb, quiet, trace)
-    await grant_credits(dut)
-    await ClockCycles(dut.clk, IDLE_CYCLES)
-    quiet.report()
+        await reset_and_read_id(dut, apb, quiet, trace)
+        await grant_credits(dut)
+        await ClockCycles(dut.clk, IDLE_CYCLES // 4)
+
+        await reset_and_read_id(dut, apb, quiet, trace)
+        await grant_credits(dut)
+        await ClockCycles(dut.clk, IDLE_CYCLES)
+        quiet.report()

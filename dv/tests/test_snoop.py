@@ -1,7 +1,9 @@
 import cocotb
+import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from env import DcohEnv, traffic
+from env import traffic
+from env.uvm_env import DcohBaseTest, ModelOnlyTest
 from model import spec
 from model.host_cache import STATE_E, STATE_I, STATE_M, STATE_S
 from model.reference import DcohModel, Request, initial_line
@@ -101,11 +103,8 @@ async def check_irq_snoop_timeout(env):
         env.error("IRQ_STATUS.SNOOP_TIMEOUT did not clear on a write of one")
 
 
-async def start(dut, watchdog_cycles):
-    env = DcohEnv(dut, watchdog_cycles=watchdog_cycles, coherent=True)
-    await env.start()
-    env.require_commit_monitor()
-    return env
+class SnoopTest(DcohBaseTest):
+    bench_options = {"coherent": True}
 
 
 # MODEL
@@ -234,318 +233,353 @@ def check_model_rules():
     return problems
 
 
-@cocotb.test()
-async def test_model_rules(dut):
+@pyuvm.test()
+class test_model_rules(ModelOnlyTest):
     """The reference model follows the filter table and snoop rules on hand-made cases."""
-    problems = check_model_rules()
-    assert not problems, "; ".join(problems)
+
+    async def scenario(self, env):
+        problems = check_model_rules()
+        assert not problems, "; ".join(problems)
 
 
 # RANDOM MIX
-@cocotb.test()
-async def test_coherent_random_mix(dut):
+@pyuvm.test()
+class test_coherent_random_mix(SnoopTest):
     """Cacheable reads, writebacks, evictions and silent writes mixed with RD, WR and atomics."""
-    env = await start(dut, 600_000)
-    cocotb.start_soon(env.log_drainer(256))
-    for agent in env.host:
-        agent.config.snoop_delay = 0
-        agent.config.snoop_delay_max = 40
-    if env.two_hosts:
-        generators = [
-            traffic.CoherentTraffic(env, host, range(MIX_PRIVATE_LINES), range(MIX_SHARED_LINES))
-            for host in (0, 1)
-        ]
-        count = MIX_MESSAGES_2H
-    else:
-        generators = [traffic.CoherentTraffic(env, 0, range(MIX_PRIVATE_LINES + MIX_SHARED_LINES))]
-        count = MIX_MESSAGES_1H
-    senders = [cocotb.start_soon(generator.run(count)) for generator in generators]
-    for sender in senders:
-        await sender
-    await env.finish("coherent_random_mix")
 
-    snoops = [snoop for agent in env.host for snoop in agent.snoops]
-    dirty = sum(1 for snoop in snoops if snoop.answer == spec.RSP_I_DIRTY)
-    for generator in generators:
-        env.log.info("h%d: %s, %d silent writes", generator.host, generator.counts, generator.modified)
-    env.log.info("%d snoops taken, %d answered dirty", len(snoops), dirty)
-    if not snoops or not dirty:
-        env.error(f"the mix took {len(snoops)} snoops with {dirty} dirty answers, so coherence went untested")
-    env.check()
+    watchdog_cycles = 600_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        cocotb.start_soon(env.log_drainer(256))
+        for agent in env.host:
+            agent.config.snoop_delay = 0
+            agent.config.snoop_delay_max = 40
+        if env.two_hosts:
+            generators = [
+                traffic.CoherentTraffic(env, host, range(MIX_PRIVATE_LINES), range(MIX_SHARED_LINES))
+                for host in (0, 1)
+            ]
+            count = MIX_MESSAGES_2H
+        else:
+            generators = [traffic.CoherentTraffic(env, 0, range(MIX_PRIVATE_LINES + MIX_SHARED_LINES))]
+            count = MIX_MESSAGES_1H
+        senders = [cocotb.start_soon(generator.run(count)) for generator in generators]
+        for sender in senders:
+            await sender
+        await env.finish("coherent_random_mix")
+
+        snoops = [snoop for agent in env.host for snoop in agent.snoops]
+        dirty = sum(1 for snoop in snoops if snoop.answer == spec.RSP_I_DIRTY)
+        for generator in generators:
+            env.log.info("h%d: %s, %d silent writes", generator.host, generator.counts, generator.modified)
+        env.log.info("%d snoops taken, %d answered dirty", len(snoops), dirty)
+        if not snoops or not dirty:
+            env.error(f"the mix took {len(snoops)} snoops with {dirty} dirty answers, so coherence went untested")
+        env.check()
 
 
 # TARGET
-@cocotb.test()
-async def test_atomic_on_held_line_latency(dut):
+@pyuvm.test()
+class test_atomic_on_held_line_latency(SnoopTest):
     """An atomic to a held line, with the host answering 200 cycles after each
     snoop, completes within 240 cycles of its acceptance."""
-    env = await start(dut, 200_000)
-    for agent in env.host:
-        agent.config.snoop_delay = spec.HELD_LINE_SNOOP_DELAY
-    holder, requester = roles(env)
-    latencies = []
-    for round_index in range(HELD_LINE_ROUNDS):
-        first = HELD_BASE + round_index * HELD_LINES_PER_ROUND
-        indices = list(range(first, first + HELD_LINES_PER_ROUND))
-        lines = await acquire(env, holder, indices, modify=False)
-        for line in lines[::2]:
-            env.host[holder].modify(line)
-        atomics = []
-        for position, index in enumerate(indices):
-            # In 2H every other atomic comes from the holder itself
-            host = holder if env.two_hosts and position % 2 else requester
-            request = traffic.random_atomic(env, env.rng, host, index, shared=env.two_hosts)
-            env.send(request)
-            atomics.append(request)
-        await answered(env, atomics)
-        await env.wait_quiet()
-        for request in atomics:
-            if request.response_cycle >= 0:
-                latencies.append((request.response_cycle - request.accept_cycle, request))
-    await env.finish("atomic_on_held_line_latency")
 
-    snooped = sum(len(agent.snoops) for agent in env.host)
-    if snooped < len(latencies):
-        env.error(f"{len(latencies)} atomics to held lines caused only {snooped} snoops")
-    if not latencies:
-        env.error("no atomic on a held line was answered")
-    else:
-        worst, request = max(latencies, key=lambda item: item[0])
-        env.log.info(
-            "atomic on a held line: worst %d cycles (%s), mean %.1f over %d atomics, limit %d",
-            worst, request.describe(), sum(item[0] for item in latencies) / len(latencies),
-            len(latencies), spec.HELD_LINE_ATOMIC_LIMIT,
-        )  # fmt: skip
-        for latency, request in latencies:
-            if latency > spec.HELD_LINE_ATOMIC_LIMIT:
-                env.error(f"{request.describe()} took {latency} cycles on a held line, limit {spec.HELD_LINE_ATOMIC_LIMIT}")
-    env.check()
+    watchdog_cycles = 200_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        for agent in env.host:
+            agent.config.snoop_delay = spec.HELD_LINE_SNOOP_DELAY
+        holder, requester = roles(env)
+        latencies = []
+        for round_index in range(HELD_LINE_ROUNDS):
+            first = HELD_BASE + round_index * HELD_LINES_PER_ROUND
+            indices = list(range(first, first + HELD_LINES_PER_ROUND))
+            lines = await acquire(env, holder, indices, modify=False)
+            for line in lines[::2]:
+                env.host[holder].modify(line)
+            atomics = []
+            for position, index in enumerate(indices):
+                # In 2H every other atomic comes from the holder itself
+                host = holder if env.two_hosts and position % 2 else requester
+                request = traffic.random_atomic(env, env.rng, host, index, shared=env.two_hosts)
+                env.send(request)
+                atomics.append(request)
+            await answered(env, atomics)
+            await env.wait_quiet()
+            for request in atomics:
+                if request.response_cycle >= 0:
+                    latencies.append((request.response_cycle - request.accept_cycle, request))
+        await env.finish("atomic_on_held_line_latency")
+
+        snooped = sum(len(agent.snoops) for agent in env.host)
+        if snooped < len(latencies):
+            env.error(f"{len(latencies)} atomics to held lines caused only {snooped} snoops")
+        if not latencies:
+            env.error("no atomic on a held line was answered")
+        else:
+            worst, request = max(latencies, key=lambda item: item[0])
+            env.log.info(
+                "atomic on a held line: worst %d cycles (%s), mean %.1f over %d atomics, limit %d",
+                worst, request.describe(), sum(item[0] for item in latencies) / len(latencies),
+                len(latencies), spec.HELD_LINE_ATOMIC_LIMIT,
+            )  # fmt: skip
+            for latency, request in latencies:
+                if latency > spec.HELD_LINE_ATOMIC_LIMIT:
+                    env.error(f"{request.describe()} took {latency} cycles on a held line, limit {spec.HELD_LINE_ATOMIC_LIMIT}")
+        env.check()
 
 
 # CORNER CASES
-@cocotb.test()
-async def test_dirty_eviction_crossing_snoop(dut):
+@pyuvm.test()
+class test_dirty_eviction_crossing_snoop(SnoopTest):
     """A WR_EVICT of a modified line meets the snoop of that line: sent just
     ahead of the answer, or a few cycles after the request that snoops it, or
     racing a recall of the line from a full filter set."""
-    env = await start(dut, 300_000)
-    holder, requester = roles(env)
-    agent = env.host[holder]
-    agent.config.snoop_delay = 16
 
-    if env.two_hosts:
-        indices = list(range(CROSS_BASE, CROSS_BASE + CROSSING_LINES))
-        lines = await acquire(env, holder, indices)
-        requests = []
-        for position, (index, line) in enumerate(zip(indices, lines)):
-            if position % 2:
-                agent.cross_next_snoop(line)
-            kind = position % 3
-            if kind == 0:
-                request = traffic.read(env, requester, index, shared=True)
-            elif kind == 1:
-                request = traffic.write(env, requester, index, env.rng.getrandbits(spec.LINE_BITS), shared=True)
-            else:
-                request = traffic.random_atomic(env, env.rng, requester, index, shared=True)
-            env.send(request)
-            requests.append(request)
-            if not position % 2:
-                await ClockCycles(dut.clk, position * 3)
-                requests.append(agent.evict(line))
-        await answered(env, requests)
-        await env.wait_quiet()
+    watchdog_cycles = 300_000
 
-    # Recalls: one line more than the filter has ways, all in one set
-    for set_round in range(RECALL_SETS):
-        first = RECALL_BASE + set_round
-        indices = [first + way * env.filter_sets for way in range(spec.FILTER_WAYS)]
-        lines = await acquire(env, holder, indices)
-        extra = first + spec.FILTER_WAYS * env.filter_sets
-        for line in lines:
-            agent.cross_next_snoop(line)
-        request = agent.read_exclusive(address(env, holder, extra))
-        if set_round:
-            # Writebacks of the whole set race the recall
-            await ClockCycles(dut.clk, 4 * set_round)
+    async def scenario(self, env):
+        dut = env.dut
+        env.require_commit_monitor()
+        holder, requester = roles(env)
+        agent = env.host[holder]
+        agent.config.snoop_delay = 16
+
+        if env.two_hosts:
+            indices = list(range(CROSS_BASE, CROSS_BASE + CROSSING_LINES))
+            lines = await acquire(env, holder, indices)
+            requests = []
+            for position, (index, line) in enumerate(zip(indices, lines)):
+                if position % 2:
+                    agent.cross_next_snoop(line)
+                kind = position % 3
+                if kind == 0:
+                    request = traffic.read(env, requester, index, shared=True)
+                elif kind == 1:
+                    request = traffic.write(env, requester, index, env.rng.getrandbits(spec.LINE_BITS), shared=True)
+                else:
+                    request = traffic.random_atomic(env, env.rng, requester, index, shared=True)
+                env.send(request)
+                requests.append(request)
+                if not position % 2:
+                    await ClockCycles(dut.clk, position * 3)
+                    requests.append(agent.evict(line))
+            await answered(env, requests)
+            await env.wait_quiet()
+
+        # Recalls: one line more than the filter has ways, all in one set
+        for set_round in range(RECALL_SETS):
+            first = RECALL_BASE + set_round
+            indices = [first + way * env.filter_sets for way in range(spec.FILTER_WAYS)]
+            lines = await acquire(env, holder, indices)
+            extra = first + spec.FILTER_WAYS * env.filter_sets
             for line in lines:
-                agent.evict(line)
-        await answered(env, [request])
-        await env.wait_quiet()
-        for line in lines:
-            agent.cross_plan.discard(line)
-    crossed = sum(1 for snoop in agent.snoops if snoop.crossed)
-    await env.finish("dirty_eviction_crossing_snoop")
-    env.log.info("%d snoops answered behind a crossing writeback", crossed)
-    if not crossed:
-        env.error("no writeback crossed a snoop")
-    env.check()
+                agent.cross_next_snoop(line)
+            request = agent.read_exclusive(address(env, holder, extra))
+            if set_round:
+                # Writebacks of the whole set race the recall
+                await ClockCycles(dut.clk, 4 * set_round)
+                for line in lines:
+                    agent.evict(line)
+            await answered(env, [request])
+            await env.wait_quiet()
+            for line in lines:
+                agent.cross_plan.discard(line)
+        crossed = sum(1 for snoop in agent.snoops if snoop.crossed)
+        await env.finish("dirty_eviction_crossing_snoop")
+        env.log.info("%d snoops answered behind a crossing writeback", crossed)
+        if not crossed:
+            env.error("no writeback crossed a snoop")
+        env.check()
 
 
-@cocotb.test()
-async def test_late_snoop_response(dut):
+@pyuvm.test()
+class test_late_snoop_response(SnoopTest):
     """An INV answered after its timeout: the waiter gets poison, the line is
     written poisoned, and the late answer is discarded and logged."""
-    env = await start(dut, 200_000)
-    await env.set_snoop_timeout(SHORT_TIMEOUT)
-    await env.registers.write(spec.REG_IRQ_ENABLE, spec.IRQ_SNOOP_TIMEOUT)
-    holder, requester = roles(env)
-    indices = list(range(LATE_BASE, LATE_BASE + CORNER_LINES))
-    lines = await acquire(env, holder, indices)
-    for line in lines:
-        env.host[holder].silence(line, late_after=SHORT_TIMEOUT + LATE_MARGIN)
-    waiters = []
-    for position, index in enumerate(indices):
-        if position % 2 and env.two_hosts:
-            request = traffic.read(env, requester, index, shared=True)
-        else:
-            request = traffic.random_atomic(env, env.rng, requester, index, shared=env.two_hosts)
-        env.send(request)
-        waiters.append(request)
-    await answered(env, waiters)
-    await settled(env)
-    for line in lines:
-        if not env.store.read(line)[1]:
-            env.error(f"line {line:#x} is not poisoned in memory after its snoop timed out")
-    await check_irq_snoop_timeout(env)
 
-    # A full-line write clears the poison, and the line is good again
-    for index in indices:
-        env.send(traffic.write(env, requester, index, env.rng.getrandbits(spec.LINE_BITS), shared=env.two_hosts))
-    await env.wait_quiet()
-    await acquire(env, holder, indices)
-    for index in indices:
-        env.send(traffic.read(env, requester, index, shared=env.two_hosts))
-    await env.finish("late_snoop_response")
+    watchdog_cycles = 200_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        await env.set_snoop_timeout(SHORT_TIMEOUT)
+        await env.registers.write(spec.REG_IRQ_ENABLE, spec.IRQ_SNOOP_TIMEOUT)
+        holder, requester = roles(env)
+        indices = list(range(LATE_BASE, LATE_BASE + CORNER_LINES))
+        lines = await acquire(env, holder, indices)
+        for line in lines:
+            env.host[holder].silence(line, late_after=SHORT_TIMEOUT + LATE_MARGIN)
+        waiters = []
+        for position, index in enumerate(indices):
+            if position % 2 and env.two_hosts:
+                request = traffic.read(env, requester, index, shared=True)
+            else:
+                request = traffic.random_atomic(env, env.rng, requester, index, shared=env.two_hosts)
+            env.send(request)
+            waiters.append(request)
+        await answered(env, waiters)
+        await settled(env)
+        for line in lines:
+            if not env.store.read(line)[1]:
+                env.error(f"line {line:#x} is not poisoned in memory after its snoop timed out")
+        await check_irq_snoop_timeout(env)
+
+        # A full-line write clears the poison, and the line is good again
+        for index in indices:
+            env.send(traffic.write(env, requester, index, env.rng.getrandbits(spec.LINE_BITS), shared=env.two_hosts))
+        await env.wait_quiet()
+        await acquire(env, holder, indices)
+        for index in indices:
+            env.send(traffic.read(env, requester, index, shared=env.two_hosts))
+        await env.finish("late_snoop_response")
 
 
-@cocotb.test()
-async def test_silent_snoop_poisons_waiter(dut):
+@pyuvm.test()
+class test_silent_snoop_poisons_waiter(SnoopTest):
     """An INV never answered returns poison to its waiter, poisons the line in
     memory, logs the timeout and sets IRQ_STATUS.SNOOP_TIMEOUT."""
-    env = await start(dut, 200_000)
-    await env.set_snoop_timeout(SHORT_TIMEOUT)
-    await env.registers.write(spec.REG_IRQ_ENABLE, spec.IRQ_SNOOP_TIMEOUT)
-    holder, requester = roles(env)
-    indices = list(range(SILENT_BASE, SILENT_BASE + CORNER_LINES))
-    lines = await acquire(env, holder, indices)
-    for line in lines[1::2]:
-        # Silent on a clean line too, because the block cannot tell
-        env.host[holder].silence(line)
-    for line in lines[::2]:
-        env.host[holder].silence(line)
-        env.host[holder].modify(line)
-    waiters = []
-    for position, index in enumerate(indices):
-        if position % 2 and env.two_hosts:
-            request = traffic.read(env, requester, index, shared=True)
-        else:
-            request = traffic.random_atomic(env, env.rng, requester, index, shared=env.two_hosts)
-        env.send(request)
-        waiters.append(request)
-    await answered(env, waiters)
-    for request in waiters:
-        latency = request.response_cycle - request.accept_cycle
-        if request.response_cycle >= 0 and latency < SHORT_TIMEOUT:
-            env.error(f"{request.describe()} answered after {latency} cycles, before its snoop could time out")
-    await settled(env)
-    for line in lines:
-        if not env.store.read(line)[1]:
-            env.error(f"line {line:#x} is not poisoned in memory after its snoop timed out")
-    await check_irq_snoop_timeout(env)
 
-    # A read sees the poisoned line, and a write repairs it
-    for index in indices:
-        env.send(traffic.read(env, requester, index, shared=env.two_hosts))
-    await env.wait_quiet()
-    for index in indices:
-        env.send(traffic.write(env, requester, index, env.rng.getrandbits(spec.LINE_BITS), shared=env.two_hosts))
-    await env.wait_quiet()
-    await acquire(env, holder, indices)
-    await env.finish("silent_snoop_poisons_waiter")
+    watchdog_cycles = 200_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        await env.set_snoop_timeout(SHORT_TIMEOUT)
+        await env.registers.write(spec.REG_IRQ_ENABLE, spec.IRQ_SNOOP_TIMEOUT)
+        holder, requester = roles(env)
+        indices = list(range(SILENT_BASE, SILENT_BASE + CORNER_LINES))
+        lines = await acquire(env, holder, indices)
+        for line in lines[1::2]:
+            # Silent on a clean line too, because the block cannot tell
+            env.host[holder].silence(line)
+        for line in lines[::2]:
+            env.host[holder].silence(line)
+            env.host[holder].modify(line)
+        waiters = []
+        for position, index in enumerate(indices):
+            if position % 2 and env.two_hosts:
+                request = traffic.read(env, requester, index, shared=True)
+            else:
+                request = traffic.random_atomic(env, env.rng, requester, index, shared=env.two_hosts)
+            env.send(request)
+            waiters.append(request)
+        await answered(env, waiters)
+        for request in waiters:
+            latency = request.response_cycle - request.accept_cycle
+            if request.response_cycle >= 0 and latency < SHORT_TIMEOUT:
+                env.error(f"{request.describe()} answered after {latency} cycles, before its snoop could time out")
+        await settled(env)
+        for line in lines:
+            if not env.store.read(line)[1]:
+                env.error(f"line {line:#x} is not poisoned in memory after its snoop timed out")
+        await check_irq_snoop_timeout(env)
+
+        # A read sees the poisoned line, and a write repairs it
+        for index in indices:
+            env.send(traffic.read(env, requester, index, shared=env.two_hosts))
+        await env.wait_quiet()
+        for index in indices:
+            env.send(traffic.write(env, requester, index, env.rng.getrandbits(spec.LINE_BITS), shared=env.two_hosts))
+        await env.wait_quiet()
+        await acquire(env, holder, indices)
+        await env.finish("silent_snoop_poisons_waiter")
 
 
-@cocotb.test()
-async def test_atomic_read_poison_on_held_line(dut):
+@pyuvm.test()
+class test_atomic_read_poison_on_held_line(SnoopTest):
     """An atomic that snoops a clean holder and then reads poison from memory
     returns poison with data 0 and writes nothing."""
-    env = await start(dut, 100_000)
-    holder, requester = roles(env)
-    for position in range(CORNER_LINES):
-        index = POISON_BASE + position
-        exclusive = position % 2 == 0
-        (line,) = await acquire(env, holder, [index], exclusive=exclusive, modify=False)
-        env.memory[spec.mem_channel(line)].arm_read_fault(line, "poison")
-        env.model.arm_read_fault(line, "poison")
-        before = memory_writes(env)
-        request = traffic.random_atomic(env, env.rng, requester, index, shared=env.two_hosts)
-        env.send(request)
-        await answered(env, [request])
-        await settled(env)
-        if memory_writes(env) != before:
-            env.error(f"{request.describe()} read poison and still wrote memory")
-        if env.host[holder].state(line) != STATE_I:
-            env.error(f"h{holder} still holds line {line:#x} after an atomic snooped it")
-        env.send(traffic.read(env, requester, index, shared=env.two_hosts))
-        await env.wait_quiet()
-    await env.finish("atomic_read_poison_on_held_line")
+
+    watchdog_cycles = 100_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        holder, requester = roles(env)
+        for position in range(CORNER_LINES):
+            index = POISON_BASE + position
+            exclusive = position % 2 == 0
+            (line,) = await acquire(env, holder, [index], exclusive=exclusive, modify=False)
+            env.memory[spec.mem_channel(line)].arm_read_fault(line, "poison")
+            env.model.arm_read_fault(line, "poison")
+            before = memory_writes(env)
+            request = traffic.random_atomic(env, env.rng, requester, index, shared=env.two_hosts)
+            env.send(request)
+            await answered(env, [request])
+            await settled(env)
+            if memory_writes(env) != before:
+                env.error(f"{request.describe()} read poison and still wrote memory")
+            if env.host[holder].state(line) != STATE_I:
+                env.error(f"h{holder} still holds line {line:#x} after an atomic snooped it")
+            env.send(traffic.read(env, requester, index, shared=env.two_hosts))
+            await env.wait_quiet()
+        await env.finish("atomic_read_poison_on_held_line")
 
 
-@cocotb.test()
-async def test_cas128_fail_on_modified_line(dut):
+@pyuvm.test()
+class test_cas128_fail_on_modified_line(SnoopTest):
     """A failing 128-bit CAS on a line a host modified still leaves the host's
     line in memory, with a same-line add queued behind it in 2H."""
-    env = await start(dut, 100_000)
-    holder, requester = roles(env)
-    for position in range(CORNER_LINES):
-        index = CAS_BASE + position
-        (line,) = await acquire(env, holder, [index], modify=False)
-        dirty = env.rng.getrandbits(spec.LINE_BITS)
-        env.host[holder].modify(line, dirty)
-        offset = 16 * (position % 4)
-        current = (dirty >> (8 * offset)) & ((1 << 128) - 1)
-        compare = current ^ (1 << env.rng.randrange(128))
-        cas = traffic.atomic(env, requester, index, spec.AMO_CAS, 2, offset, env.rng.getrandbits(128), compare,
-                             shared=env.two_hosts)  # fmt: skip
-        env.send(cas)
-        requests = [cas]
-        if env.two_hosts:
-            add = traffic.atomic(env, holder, index, spec.AMO_ADD, 1, 8 * position, 1, shared=True)
-            env.send(add)
-            requests.append(add)
-        await answered(env, requests)
-        await settled(env)
-        if env.store.read(line) != tuple(env.model.read_line(line)):
-            env.error(f"line {line:#x} in memory differs from the model after a failing CAS on the modified line")
-        if len(requests) == 1 and env.store.read(line) != (dirty, False):
-            env.error(f"line {line:#x} lost the host's modified data under a failing CAS")
-    await env.finish("cas128_fail_on_modified_line")
+
+    watchdog_cycles = 100_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        holder, requester = roles(env)
+        for position in range(CORNER_LINES):
+            index = CAS_BASE + position
+            (line,) = await acquire(env, holder, [index], modify=False)
+            dirty = env.rng.getrandbits(spec.LINE_BITS)
+            env.host[holder].modify(line, dirty)
+            offset = 16 * (position % 4)
+            current = (dirty >> (8 * offset)) & ((1 << 128) - 1)
+            compare = current ^ (1 << env.rng.randrange(128))
+            cas = traffic.atomic(env, requester, index, spec.AMO_CAS, 2, offset, env.rng.getrandbits(128), compare,
+                                 shared=env.two_hosts)  # fmt: skip
+            env.send(cas)
+            requests = [cas]
+            if env.two_hosts:
+                add = traffic.atomic(env, holder, index, spec.AMO_ADD, 1, 8 * position, 1, shared=True)
+                env.send(add)
+                requests.append(add)
+            await answered(env, requests)
+            await settled(env)
+            if env.store.read(line) != tuple(env.model.read_line(line)):
+                env.error(f"line {line:#x} in memory differs from the model after a failing CAS on the modified line")
+            if len(requests) == 1 and env.store.read(line) != (dirty, False):
+                env.error(f"line {line:#x} lost the host's modified data under a failing CAS")
+        await env.finish("cas128_fail_on_modified_line")
 
 
-@cocotb.test()
-async def test_uncached_read_of_modified_line(dut):
+@pyuvm.test()
+class test_uncached_read_of_modified_line(SnoopTest):
     """An RD of a line another host modified returns the host's data and writes
     it to memory. The holder's own RD is not snooped and returns memory."""
-    env = await start(dut, 100_000)
-    holder, requester = roles(env)
-    for position in range(CORNER_LINES):
-        index = READ_BASE + position
-        (line,) = await acquire(env, holder, [index], modify=False)
-        old = env.store.read(line)
-        dirty = env.rng.getrandbits(spec.LINE_BITS)
-        env.host[holder].modify(line, dirty)
-        snoops = len(env.host[holder].snoops)
-        request = traffic.read(env, requester, index, shared=env.two_hosts)
-        env.send(request)
-        await answered(env, [request])
-        await settled(env)
-        if env.two_hosts:
-            if env.store.read(line) != (dirty, False):
-                env.error(f"line {line:#x} in memory is not the modified line after an RD recalled it")
-            if env.host[holder].state(line) != STATE_I:
-                env.error(f"h{holder} still holds line {line:#x} after another host's RD")
-        else:
-            if len(env.host[holder].snoops) != snoops:
-                env.error(f"the holder's own RD of line {line:#x} snooped it")
-            if env.store.read(line) != old or env.host[holder].state(line) != STATE_M:
-                env.error(f"the holder's own RD of line {line:#x} changed memory or the host's copy")
-    await env.finish("uncached_read_of_modified_line")
+
+    watchdog_cycles = 100_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        holder, requester = roles(env)
+        for position in range(CORNER_LINES):
+            index = READ_BASE + position
+            (line,) = await acquire(env, holder, [index], modify=False)
+            old = env.store.read(line)
+            dirty = env.rng.getrandbits(spec.LINE_BITS)
+            env.host[holder].modify(line, dirty)
+            snoops = len(env.host[holder].snoops)
+            request = traffic.read(env, requester, index, shared=env.two_hosts)
+            env.send(request)
+            await answered(env, [request])
+            await settled(env)
+            if env.two_hosts:
+                if env.store.read(line) != (dirty, False):
+                    env.error(f"line {line:#x} in memory is not the modified line after an RD recalled it")
+                if env.host[holder].state(line) != STATE_I:
+                    env.error(f"h{holder} still holds line {line:#x} after another host's RD")
+            else:
+                if len(env.host[holder].snoops) != snoops:
+                    env.error(f"the holder's own RD of line {line:#x} snooped it")
+                if env.store.read(line) != old or env.host[holder].state(line) != STATE_M:
+                    env.error(f"the holder's own RD of line {line:#x} changed memory or the host's copy")
+        await env.finish("uncached_read_of_modified_line")

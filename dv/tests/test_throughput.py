@@ -1,7 +1,9 @@
 import cocotb
+import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from env import DcohEnv, traffic
+from env import traffic
+from env.uvm_env import DcohBaseTest
 from model import spec
 
 WINDOW = 8192
@@ -58,57 +60,63 @@ async def read_write_mix(env, hosts):
     return rates
 
 
-@cocotb.test()
-async def test_read_write_mix_rate(dut):
-    env = DcohEnv(dut, watchdog_cycles=60_000)
-    await env.start()
-    env.require_commit_monitor()
-    hosts = list(range(env.hosts))
-    rates = await read_write_mix(env, hosts)
-    for h, rate in zip(hosts, rates):
-        env.log.info("read/write mix: host %d accepted %.3f messages per cycle", h, rate)
-        if rate < READ_WRITE_TARGET:
-            env.error(f"host {h} read/write mix ran at {rate:.3f} messages per cycle, target {READ_WRITE_TARGET}")
-    await env.finish("read_write_mix_rate")
+@pyuvm.test()
+class test_read_write_mix_rate(DcohBaseTest):
+
+    watchdog_cycles = 60_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        hosts = list(range(env.hosts))
+        rates = await read_write_mix(env, hosts)
+        for h, rate in zip(hosts, rates):
+            env.log.info("read/write mix: host %d accepted %.3f messages per cycle", h, rate)
+            if rate < READ_WRITE_TARGET:
+                env.error(f"host {h} read/write mix ran at {rate:.3f} messages per cycle, target {READ_WRITE_TARGET}")
+        await env.finish("read_write_mix_rate")
 
 
-@cocotb.test()
-async def test_random_line_atomic_rate(dut):
-    env = DcohEnv(dut, watchdog_cycles=60_000)
-    await env.start()
-    env.require_commit_monitor()
-    stop = {"done": False}
-    lines = conflict_free_lines(env, 0, 8192)
-    cursor = {"next": 0}
+@pyuvm.test()
+class test_random_line_atomic_rate(DcohBaseTest):
 
-    def make():
-        line = lines[cursor["next"] % len(lines)]
-        cursor["next"] += 1
-        return traffic.random_atomic(env, env.rng, 0, line)
+    watchdog_cycles = 60_000
 
-    cocotb.start_soon(feed(env, 0, make, lambda: stop["done"]))
-    rates, completed = await measure(env, [0])
-    stop["done"] = True
-    env.log.info("random-line atomics: %.3f accepted and %.3f completed per cycle", rates[0], completed[0])
-    if rates[0] < RANDOM_ATOMIC_LIMIT:
-        env.error(f"random-line atomics ran at {rates[0]:.3f} per cycle, limit {RANDOM_ATOMIC_LIMIT}")
-    await env.finish("random_line_atomic_rate")
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        stop = {"done": False}
+        lines = conflict_free_lines(env, 0, 8192)
+        cursor = {"next": 0}
+
+        def make():
+            line = lines[cursor["next"] % len(lines)]
+            cursor["next"] += 1
+            return traffic.random_atomic(env, env.rng, 0, line)
+
+        cocotb.start_soon(feed(env, 0, make, lambda: stop["done"]))
+        rates, completed = await measure(env, [0])
+        stop["done"] = True
+        env.log.info("random-line atomics: %.3f accepted and %.3f completed per cycle", rates[0], completed[0])
+        if rates[0] < RANDOM_ATOMIC_LIMIT:
+            env.error(f"random-line atomics ran at {rates[0]:.3f} per cycle, limit {RANDOM_ATOMIC_LIMIT}")
+        await env.finish("random_line_atomic_rate")
 
 
-@cocotb.test()
-async def test_same_line_atomic_rate(dut):
-    env = DcohEnv(dut, watchdog_cycles=60_000)
-    await env.start()
-    env.require_commit_monitor()
-    stop = {"done": False}
+@pyuvm.test()
+class test_same_line_atomic_rate(DcohBaseTest):
 
-    def make():
-        return traffic.atomic(env, 0, 7, spec.AMO_ADD, 1, 0, 1)
+    watchdog_cycles = 60_000
 
-    cocotb.start_soon(feed(env, 0, make, lambda: stop["done"]))
-    rates, completed = await measure(env, [0])
-    stop["done"] = True
-    env.log.info("same-line atomics: %.3f accepted and %.3f completed per cycle", rates[0], completed[0])
-    if rates[0] < SAME_LINE_ATOMIC_LIMIT:
-        env.error(f"same-line atomics ran at {rates[0]:.3f} per cycle, limit {SAME_LINE_ATOMIC_LIMIT}")
-    await env.finish("same_line_atomic_rate")
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        stop = {"done": False}
+
+        def make():
+            return traffic.atomic(env, 0, 7, spec.AMO_ADD, 1, 0, 1)
+
+        cocotb.start_soon(feed(env, 0, make, lambda: stop["done"]))
+        rates, completed = await measure(env, [0])
+        stop["done"] = True
+        env.log.info("same-line atomics: %.3f accepted and %.3f completed per cycle", rates[0], completed[0])
+        if rates[0] < SAME_LINE_ATOMIC_LIMIT:
+            env.error(f"same-line atomics ran at {rates[0]:.3f} per cycle, limit {SAME_LINE_ATOMIC_LIMIT}")
+        await env.finish("same_line_atomic_rate")

@@ -62,6 +62,7 @@ class Request:
     where: str = "queued"
     answer: int = -1
     retire_at: int = 0
+    met_lock: bool = False
 
 
 @dataclass
@@ -155,7 +156,9 @@ class BiasBench:
         self.cycle = 0
         self.seq = 0
         self.lanes = [deque(), deque()]
-        self.stage = []
+        self.stage = []            # presented last cycle, decided in this one
+        self.answering = []        # decided last cycle, answer registered now
+        self.known_due = []        # cache knowledge that the decisions of this cycle lack
         self.presented = [None, None]
         self.unlinked = {}
         self.linked = []
@@ -199,6 +202,7 @@ class BiasBench:
         self.recall_answer = None
         self.elog = []
         self.expected_logs = []
+        self.rewrites = {}         # table address of a bad read: (sure, cycle its write is done)
         self.events = {"flip": 0, "read": 0, "write": 0}
         self.lost = 0
 
@@ -429,15 +433,20 @@ class BiasBench:
         dut = self.dut
         now = self.cycle
 
+        # The answers decided last cycle come first, as they did in that cycle,
+        # and the table data that landed then is known only after them.
+        self.check_results()
+        self.apply_known()
+
         self.update_fills(int(dut.fill_release.value))
         self.update_locks(int(dut.lock_release.value))
         self.retire_linked()
 
-        # Released waiters are older than the lookups answered in this cycle
+        # Released waiters are older than the lookups decided in this cycle
         self.check_resolver_stop()
         self.check_verdict()
-        self.check_results()
 
+        self.answering = self.stage
         self.stage = []
         for lane in range(LANES):
             request = self.presented[lane]
@@ -544,9 +553,18 @@ class BiasBench:
             return None
         return state
 
+    def apply_known(self):
+        for line, state in self.known_due:
+            if line is None:
+                for other in self.known:
+                    self.known[other] = state
+            else:
+                self.known[line] = state
+        self.known_due = []
+
     def check_results(self):
         dut = self.dut
-        for request in self.stage:
+        for request in self.answering:
             lane = request.lane
             self.check_result(request, int(getattr(dut, f"result{lane}").value),
                               int(getattr(dut, f"result_fill{lane}").value),
@@ -634,6 +652,7 @@ class BiasBench:
         self.page_lock[request.page] = lock
         view.waiters.append(request)
         request.where = "lock"
+        request.met_lock = True
 
     def hot_flip_seen(self, page, lock):
         """First sight of a host-to-device flip, by a lookup or by its drain."""
@@ -724,6 +743,9 @@ class BiasBench:
         if int(dut.rd_valid.value) and int(dut.rd_ready.value):
             address = int(dut.rd_line.value)
             ident = int(dut.rd_id.value)
+            sure, done = self.rewrites.get(address, (False, 0))
+            assert not sure and done < now, (
+                f"cycle {now}: table line {address:#x} read again before its write back is done")
             line = address - (self.base_mb << model.LINES_PER_MB_SHIFT)
             assert 0 <= line < model.table_lines(self.size_mb), (
                 f"cycle {now}: read of {address:#x} outside the table")
@@ -744,21 +766,25 @@ class BiasBench:
             lines.add(line)
             if len(lines) > model.CACHE_WAYS:
                 for other in lines:
-                    self.known[other] = None
+                    self.known_due.append((other, None))
         if int(dut.wr_valid.value) and int(dut.wr_ready.value):
             address = int(dut.wr_line.value)
             strobe = int(dut.wr_strobe.value)
             value = int(dut.wr_byte.value)
             self.writes.append((now, address, strobe, value))
+            done = now + self.rng.randint(2, 30)
             if self.clearing:
                 assert strobe == (1 << 64) - 1 and value == 0, (
                     f"cycle {now}: clear write with strobe {strobe:#x} byte {value}")
                 self.clear_writes.append(address)
+            elif address in self.rewrites and bin(strobe).count("1") > 1:
+                # write back of a bad read, every byte not flipped since
+                assert value == 0, f"cycle {now}: write back of {address:#x} wrote byte {value}"
+                self.rewrites[address] = (False, done)
             else:
                 self.flip_write(address, strobe, value)
             self.memory.write(address, strobe, value)
-            self.write_done_due.append((now + self.rng.randint(2, 30),
-                                        address in self.memory.errors))
+            self.write_done_due.append((done, address in self.memory.errors))
         if self.write_done_now and self.flip is not None and self.flip.write_at is not None:
             self.flip.write_done_at = now
         if int(dut.evt_table_read.value):
@@ -770,8 +796,7 @@ class BiasBench:
             self.clear_seen = True
         elif self.clearing and self.clear_seen and not self.write_done_due:
             self.clearing = False
-            for line in self.known:
-                self.known[line] = None
+            self.known_due.append((None, None))
 
     def line_answered(self, read):
         """Data of a read lands this cycle. The line is sure only when no flip
@@ -782,8 +807,10 @@ class BiasBench:
                          for write, unlock in self.line_flips.get(line, []))
         if read.poison or read.error:
             self.expected_logs.append((address, not overlapped))
+            if not overlapped:
+                self.rewrites[address] = (True, NEVER)
         crowded = len(self.set_lines.get(model.cache_set(line), ())) > model.CACHE_WAYS
-        self.known[line] = None if overlapped or crowded else True
+        self.known_due.append((line, None if overlapped or crowded else True))
 
     # FLIPS
     def flip_write(self, address, strobe, value):
@@ -882,7 +909,7 @@ class BiasBench:
 
     # RUNNING
     def busy(self):
-        return bool(any(self.lanes) or self.stage or self.resolving or self.linked
+        return bool(any(self.lanes) or self.stage or self.answering or self.resolving or self.linked
                     or any(view.waiters for view in self.fills.values())
                     or any(view.waiters for view in self.locks.values())
                     or self.flip is not None or self.to_host or self.read_queue
@@ -942,6 +969,8 @@ class BiasBench:
             high = low + maybe.count(address)
             assert low <= count <= high or self.lost, (
                 f"table line {address:#x} logged {count} times, expected {low} to {high}")
+        missing = [address for address, (sure, _) in self.rewrites.items() if sure]
+        assert not missing, f"bad table lines never written back: {[hex(a) for a in missing]}"
         failed = [address for _, address, _, _ in self.writes if address in self.memory.errors]
         written = [entry for entry in self.elog if entry[1] == model.ELOG_MEM_WRITE_ERR]
         assert len(written) == len(failed) or self.lost, (
@@ -1031,13 +1060,18 @@ async def poisoned_table_read(dut):
              bench.request(page_of(6, 4), "cacheable", lane=1)]
     await bench.drain()
     assert all(request.answer == HOST for request in reads), "poisoned line not host-biased"
+    address = model.table_address(bench.base_mb, 5)
+    assert address not in bench.memory.poison and bench.memory.lines[address] == bytes(64), (
+        "poisoned table line not written back as host bias")
     later = [bench.request(page_of(line, index), kind, at=bench.cycle + 4)
              for line in (5, 6) for index in (3, 10) for kind in ("other", "cacheable")]
     await bench.drain()
     assert all(request.answer == HOST for request in later)
+    # the write back of the failed line fails as well
     logged = sorted((entry[1], entry[3]) for entry in bench.elog)
-    expected = sorted((model.ELOG_BIAS_READ, model.table_address(bench.base_mb, line) << 6)
-                      for line in (5, 6))
+    expected = sorted([(model.ELOG_BIAS_READ, model.table_address(bench.base_mb, line) << 6)
+                       for line in (5, 6)] +
+                      [(model.ELOG_MEM_WRITE_ERR, model.table_address(bench.base_mb, 6) << 6)])
     assert logged == expected, f"log {logged}, expected {expected}"
 
 
@@ -1220,6 +1254,53 @@ async def hot_page_other_line_waited(dut):
     assert all(request.answer == HOST for request in atomics) and reader.answer == HOST
     assert [(flip.page, flip.to_device) for flip in bench.flips] == [(page, True)], \
         f"flips {[(flip.page, flip.to_device) for flip in bench.flips]}"
+
+
+@cocotb.test()
+async def hot_page_found_device_under_arrivals(dut):
+    """A hot page that the cache already shows device-biased is unlocked with no
+    flip while requests of the page arrive on both lanes every cycle. Those
+    answered in the cycles around the lock take and the unlock, which the
+    tracker lists one cycle after the unit counts them, keep the lock until
+    each one is released, and all of them link in allocation order."""
+    line = 110
+    device = page_of(line, 9)
+    other = page_of(line, 8)
+    bench = BiasBench(dut, seed_of("hot_page_found_device_under_arrivals"), threshold=4,
+                      window=2000, device_pages={device}, held_rate=0.1, life=(4, 30))
+    await bench.start()
+
+    # The atomics count while the table line is being read, and the line is
+    # cached by the time the lock is taken.
+    bench.hold_lines.add(line)
+    reader = bench.request(other, "cacheable", lane=1)
+    await bench.run_until(lambda: reader.where == "fill", 50, "wait on the held fill")
+    start = bench.cycle + 5
+    atomics = [bench.request(device, "atomic", lane=0, at=start + offset) for offset in range(4)]
+    arrivals = []
+    for offset in range(4, 40):
+        for lane in range(LANES):
+            kind = "atomic" if (offset + lane) % 3 == 0 else "other"
+            arrivals.append(bench.request(device, kind, lane=lane, at=start + offset))
+    await bench.run_until(lambda: atomics[-1].cycle >= 0, 50, "the fourth atomic")
+    bench.hold_lines.discard(line)
+    for read in bench.read_queue:
+        if read.line == line:
+            read.due = atomics[-1].cycle + 1
+    await bench.drain()
+
+    assert all(request.answer == HOST for request in atomics), (
+        f"atomics answered {[request.answer for request in atomics]}")
+    assert reader.answer == HOST
+    assert all(request.answer == DEVICE for request in arrivals), (
+        f"arrivals answered {[request.answer for request in arrivals]}")
+    dropped = [flip for flip in bench.flips if flip.dropped and flip.page == device]
+    assert len(dropped) == 1 and len(bench.flips) == 1, (
+        f"flips {[(flip.page, flip.to_device, flip.dropped) for flip in bench.flips]}")
+    met = [request for request in arrivals if request.met_lock]
+    assert len(met) >= 4, f"only {len(met)} arrivals met the lock"
+    order = [request.seq for request in bench.done if request.page == device]
+    assert order == sorted(order), "requests linked out of allocation order"
 
 
 # FLIPS

@@ -218,7 +218,8 @@ module tb_snoop
 
   ak_snoop_engine #(
       .HOSTS      (HOSTS),
-      .FILTER_SETS(FILTER_SETS)
+      .FILTER_SETS(FILTER_SETS),
+      .WAIT_DEPTH (4)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -12,6 +12,7 @@ from snoop_model import (ELOG_SNOOP_TIMEOUT, INV, INV_SET, REQUEST_QUEUE_DEPTH, 
 ENTRIES = 256
 LINE_BITS = 34
 LINE_DATA_BITS = 512
+STAMP_BITS = 25
 MAX_CYCLES_DRAIN = 20000
 
 
@@ -695,6 +696,93 @@ async def test_timeouts_and_late_responses(dut):
     late = [item for item in bench.rsp_classes if item == ("late", "late")]
     bench.check(bench.model.timeouts_logged >= 20, f"only {bench.model.timeouts_logged} timeouts")
     bench.check(len(late) >= 10, f"only {len(late)} late responses")
+    bench.finish()
+
+
+class CheckEdgeMonitor:
+    """Counts answers that reach the engine while their slot's timeout is compared
+    (forwarded into the expiry registers) and in the cycle that judges it."""
+
+    def __init__(self, dut, hosts):
+        self.engine = dut.u_dut
+        self.resolve = dut.u_dut.u_resolve
+        self.hosts = hosts
+        self.on_check = 0
+        self.on_expiry = 0
+        self.arrival_on_check = False
+
+    def slot_of(self, value, host):
+        return (value >> (6 * host)) & 0x3F
+
+    async def run(self, dut):
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            resolve = self.resolve
+            expired_valid = int(resolve.expired_valid.value)
+            check_live = int(resolve.check_live_q.value)
+            if self.arrival_on_check and expired_valid and not check_live:
+                self.on_check += 1
+            if expired_valid and check_live and not int(resolve.expired_live.value):
+                self.on_expiry += 1
+            hits = int(self.engine.arrival_hit.value)
+            slots = int(self.engine.arrival_slot.value)
+            check_slot = int(resolve.read_slot.value)
+            running = int(self.engine.running.value)
+            self.arrival_on_check = (
+                not int(resolve.timeout_wait.value) and running >> check_slot & 1 and
+                any(hits >> host & 1 and self.slot_of(slots, host) == check_slot
+                    for host in range(self.hosts)))
+
+
+@cocotb.test()
+async def test_answer_in_timeout_check(dut):
+    """Answers that arrive in the cycle their slot's timeout is compared, or judged."""
+    bench = SnoopBench(dut)
+    timeout = 40
+    await bench.start(timeout=timeout, quarantine=16)
+    monitor = CheckEdgeMonitor(dut, bench.hosts)
+    cocotb.start_soon(monitor.run(dut))
+    resolve = dut.u_dut.u_resolve
+    bench.plan_override = lambda target: []
+
+    # One snoop at a time, so the check pointer never waits. The answer is
+    # planned from the pointer and the slot, around the first compare that
+    # finds the snoop over its timeout. With ingress holding the answer, only
+    # its arrival report reaches the engine in time.
+    trials = [(hold, host, lead) for hold in (0, 12) for host in range(bench.hosts)
+              for lead in (3, 2, 1, 0)]
+    for hold, host, lead in trials:
+        bench.knobs = Knobs(bisnp_ready_prob=1.0, probe_prob=0.2, ingress_hold=(hold, hold))
+        sent = bench.counts["sent"]
+        bench.script(hosts=1 << host, excl=0, land=1)
+        await bench.wait_for(lambda: bench.counts["sent"] > sent, 200, "the snoop to be sent")
+        await ReadOnly()
+        running = int(dut.u_dut.running.value)
+        bench.check(bin(running).count("1") == 1, f"running slots {running:#x}, expected one")
+        slot = running.bit_length() - 1
+        tag = max((key for key in bench.sent_cycles if key[0] == host),
+                  key=bench.sent_cycles.get)[1]
+        timer = resolve.u_timer
+        stamp = int(timer.stamp_q.value) >> (STAMP_BITS * slot) & ((1 << STAMP_BITS) - 1)
+        age = (int(timer.now_q.value) - stamp) % (1 << STAMP_BITS)
+        now = bench.cycle
+        compare = now + (slot - int(resolve.read_slot.value)) % 64
+        while compare - now + age < timeout:
+            compare += 64
+        target = bench.model.tags[host].busy.get(tag)
+        bench.plans[host].append(Plan(compare - lead, tag, RSP_I, target=target,
+                                      purpose="edge"))
+        await bench.drain()
+
+    classes = [item for item in bench.rsp_classes if item[0] == "edge"]
+    bench.log.info("answers at the timeout check: %s, forwarded at the compare %d, "
+                   "at the judgement %d", classes, monitor.on_check, monitor.on_expiry)
+    bench.check(("edge", "match") in classes, "no answer at the edge was taken")
+    bench.check(monitor.on_check >= 2 * bench.hosts,
+                f"answer in the compare cycle reached {monitor.on_check} times")
+    bench.check(monitor.on_expiry >= 2 * bench.hosts,
+                f"answer in the judging cycle reached {monitor.on_expiry} times")
     bench.finish()
 
 

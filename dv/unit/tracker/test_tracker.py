@@ -66,8 +66,14 @@ def pack(values, width):
     return word
 
 
+# Values read in the current sampling step, each port read once
+SAMPLED = {}
+
+
 def lane_value(handle, width, index):
-    bits = str(handle.value)
+    bits = SAMPLED.get(handle)
+    if bits is None:
+        bits = SAMPLED[handle] = str(handle.value)
     return int(bits[len(bits) - (index + 1) * width: len(bits) - index * width], 2)
 
 
@@ -154,7 +160,7 @@ class Request:
     def complete(self):
         if self.op == OP_ATOMIC and not self.poison:
             return self.amo_done and (self.wr_done or not self.needs_write)
-        if self.internal:
+        if self.op == OP_INT_EVICT:
             return (self.pass_done and (self.snoop is None or self.snoop_done)
                     and (self.wr_done or not self.slot_dirty))
         return self.responded
@@ -332,6 +338,10 @@ class TrackerBench:
         self.requests = []
         self.by_entry = {}
         self.line_order = {}
+        self.driven = {}
+        self.handles = {}
+        self.open_lines = set()    # lines whose order holds a request
+        self.first_open = 0        # requests before this index are retired
         self.line_history = {}
         self.in_flight_tags = set()
         self.next_tag = {}
@@ -416,19 +426,30 @@ class TrackerBench:
     def golden_of(self, line):
         return self.golden.setdefault(line, (0, False))
 
+    # PORT WRITES
+    # A port keeps its value between writes, so a write of the value it holds
+    # is skipped, and handles are looked up once.
+    def put(self, name, value):
+        if self.driven.get(name) != value:
+            handle = self.handles.get(name)
+            if handle is None:
+                handle = self.handles[name] = getattr(self.dut, name)
+            handle.value = value
+            self.driven[name] = value
+
     # START
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        dut.rst_n.value = 0
-        dut.quota_max0.value = self.trackers
-        dut.quota_max1.value = self.trackers
-        dut.internal_reserve.value = 0
+        self.put("rst_n", 0)
+        self.put("quota_max0", self.trackers)
+        self.put("quota_max1", self.trackers)
+        self.put("internal_reserve", 0)
         self.filter = FilterModel(self.knobs.filter_sets, self.knobs.filter_ways)
         self.drive_idle()
         for _ in range(4):
             await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        self.put("rst_n", 1)
         await RisingEdge(dut.clk)
         await ReadOnly()
         self.check(int(dut.init_done.value) == 1, "init_done not raised a cycle after reset")
@@ -447,17 +468,17 @@ class TrackerBench:
                      "result_victim_line", "result_victim_way", "busy_query_set", "snoop_ready",
                      "done_valid", "done_entry", "done_dirty", "done_poison", "done_timed_out",
                      "land_valid", "land_entry", "quarantine_valid", "quarantine_line"):
-            getattr(dut, name).value = 0
-        dut.filter_init_done.value = 1
-        dut.rd_ready.value = 0
-        dut.wr_ready.value = 0
-        dut.amo_issue_ready.value = 0
-        dut.amo_done_valid.value = 0
-        dut.amo_done_entry.value = 0
-        dut.amo_done_wrote.value = 0
-        dut.amo_done_poison.value = 0
-        dut.rsp_ready.value = 0
-        dut.elog_ready.value = 0
+            self.put(name, 0)
+        self.put("filter_init_done", 1)
+        self.put("rd_ready", 0)
+        self.put("wr_ready", 0)
+        self.put("amo_issue_ready", 0)
+        self.put("amo_done_valid", 0)
+        self.put("amo_done_entry", 0)
+        self.put("amo_done_wrote", 0)
+        self.put("amo_done_poison", 0)
+        self.put("rsp_ready", 0)
+        self.put("elog_ready", 0)
 
     # REQUEST SOURCES
     def new_tag(self, source):
@@ -537,6 +558,7 @@ class TrackerBench:
             self.cycle += 1
             self.drive()
             await ReadOnly()
+            SAMPLED.clear()
             self.sample()
 
     def drive(self):
@@ -586,16 +608,16 @@ class TrackerBench:
                 valid[lane] = 1
                 for name in fields:
                     fields[name][lane] = int(getattr(request, name))
-        dut.alloc_valid.value = pack(valid, 1)
-        dut.alloc_source.value = pack(fields["source"], 2)
-        dut.alloc_tag.value = pack(fields["tag"], TAG_W)
-        dut.alloc_op.value = pack(fields["op"], 4)
-        dut.alloc_line.value = pack(fields["line"], LINE_W)
-        dut.alloc_offset.value = pack(fields["offset"], 6)
-        dut.alloc_amo_op.value = pack(fields["amo_op"], 4)
-        dut.alloc_amo_size.value = pack(fields["amo_size"], 2)
-        dut.alloc_poison.value = pack(fields["poison"], 1)
-        dut.alloc_shared.value = pack(fields["shared"], 1)
+        self.put("alloc_valid", pack(valid, 1))
+        self.put("alloc_source", pack(fields["source"], 2))
+        self.put("alloc_tag", pack(fields["tag"], TAG_W))
+        self.put("alloc_op", pack(fields["op"], 4))
+        self.put("alloc_line", pack(fields["line"], LINE_W))
+        self.put("alloc_offset", pack(fields["offset"], 6))
+        self.put("alloc_amo_op", pack(fields["amo_op"], 4))
+        self.put("alloc_amo_size", pack(fields["amo_size"], 2))
+        self.put("alloc_poison", pack(fields["poison"], 1))
+        self.put("alloc_shared", pack(fields["shared"], 1))
 
         # slot fills, in order per lane; a writeback fills after its route
         fill_valid = [0, 0]
@@ -612,8 +634,8 @@ class TrackerBench:
                     slot_owner.slot = (request.value, request.poison)
                     if slot_owner is not request:
                         slot_owner.merge_done = True
-        dut.fill_valid.value = pack(fill_valid, 1)
-        dut.fill_entry.value = pack(fill_entry, ENTRY_W)
+        self.put("fill_valid", pack(fill_valid, 1))
+        self.put("fill_entry", pack(fill_entry, ENTRY_W))
 
         self.drive_memory()
         self.drive_atomic()
@@ -621,17 +643,17 @@ class TrackerBench:
         self.drive_engine()
 
         # backpressure
-        dut.rd_ready.value = pack([random.random() < knobs.rd_ready_prob for _ in range(2)], 1)
-        dut.wr_ready.value = pack([random.random() < knobs.wr_ready_prob for _ in range(2)], 1)
+        self.put("rd_ready", pack([random.random() < knobs.rd_ready_prob for _ in range(2)], 1))
+        self.put("wr_ready", pack([random.random() < knobs.wr_ready_prob for _ in range(2)], 1))
         amo_ready = random.random() < knobs.amo_ready_prob
         self.amo_ready_history[now] = amo_ready
-        dut.amo_issue_ready.value = int(amo_ready)
+        self.put("amo_issue_ready", int(amo_ready))
         if self.rsp_ready_override is not None:
             rsp_ready = self.rsp_ready_override
         else:
             rsp_ready = [random.random() < knobs.rsp_ready_prob for _ in range(2)]
-        dut.rsp_ready.value = pack(rsp_ready, 1)
-        dut.elog_ready.value = int(random.random() < knobs.elog_ready_prob)
+        self.put("rsp_ready", pack(rsp_ready, 1))
+        self.put("elog_ready", int(random.random() < knobs.elog_ready_prob))
 
     def drive_memory(self):
         dut = self.dut
@@ -639,9 +661,14 @@ class TrackerBench:
         now = self.cycle
         values = {name: [0, 0] for name in ("rd_valid", "rd_entry", "rd_poison", "rd_error",
                                             "wr_valid", "wr_entry", "wr_error")}
+        if knobs.hold_all_memory:
+            held_lines = None
+        else:
+            held_lines = knobs.hold_lines
         for channel in range(NUM_CHANNELS):
             ready = [item for item in self.pending_rd[channel]
-                     if item[0] <= now and not self.held(item[1])]
+                     if item[0] <= now and held_lines is not None
+                     and item[1].line not in held_lines]
             if ready:
                 item = random.choice(ready)
                 self.pending_rd[channel].remove(item)
@@ -665,7 +692,9 @@ class TrackerBench:
             oldest = {}
             for item in self.pending_wr[channel]:
                 oldest.setdefault(item[1].line, item)
-            ready = [item for item in oldest.values() if item[0] <= now and not self.held(item[1])]
+            ready = [item for item in oldest.values()
+                     if item[0] <= now and held_lines is not None
+                     and item[1].line not in held_lines]
             if ready:
                 item = random.choice(ready)
                 self.pending_wr[channel].remove(item)
@@ -680,7 +709,7 @@ class TrackerBench:
                     self.expected_elog.append(
                         (ELOG_MEM_WRITE_ERR, request.source, request.tag, request.line << 6))
         for name, pair in values.items():
-            getattr(dut, "cpl_" + name).value = pack(pair, ENTRY_W if name.endswith("entry") else 1)
+            self.put("cpl_" + name, pack(pair, ENTRY_W if name.endswith("entry") else 1))
 
     def drive_atomic(self):
         dut = self.dut
@@ -699,15 +728,12 @@ class TrackerBench:
                 done.slot = (done.amo_result, False)
             done.needs_write = done.amo_wrote or done.slot_dirty
             self.release_host(done)
-            dut.amo_done_valid.value = 1
-            dut.amo_done_entry.value = done.entry
-            dut.amo_done_wrote.value = int(done.amo_wrote)
-            dut.amo_done_poison.value = int(done.amo_line_poison)
+            self.put("amo_done_valid", 1)
+            self.put("amo_done_entry", done.entry)
+            self.put("amo_done_wrote", int(done.amo_wrote))
+            self.put("amo_done_poison", int(done.amo_line_poison))
         else:
-            dut.amo_done_valid.value = 0
-
-    def held(self, request):
-        return self.knobs.hold_all_memory or request.line in self.knobs.hold_lines
+            self.put("amo_done_valid", 0)
 
     def latency(self):
         low, high = self.knobs.mem_latency
@@ -720,7 +746,7 @@ class TrackerBench:
         now = self.cycle
         self.pass_ready = pack([int(random.random() < knobs.pass_ready_prob)
                                 for _ in range(NUM_BANKS)], 1)
-        dut.pass_ready.value = self.pass_ready
+        self.put("pass_ready", self.pass_ready)
 
         # up to two decisions a cycle, with the busy ways of their sets
         self.deciding = []
@@ -729,7 +755,7 @@ class TrackerBench:
         query = [0, 0]
         for port, request in enumerate(self.deciding):
             query[port] = self.filter.set_of(request.line)
-        dut.busy_query_set.value = pack(query, SET_W)
+        self.put("busy_query_set", pack(query, SET_W))
 
         fields = {name: [0, 0] for name in ("valid", "entry", "status", "snoop_hosts",
                                             "snoop_excl", "grant", "holds_way", "set", "way",
@@ -754,7 +780,7 @@ class TrackerBench:
         widths = {"entry": ENTRY_W, "status": 3, "snoop_hosts": 2, "snoop_excl": 2, "grant": 2,
                   "set": SET_W, "way": WAY_W, "victim_line": LINE_W, "victim_way": WAY_W}
         for name, pair in fields.items():
-            getattr(dut, "result_" + name).value = pack(pair, widths.get(name, 1))
+            self.put("result_" + name, pack(pair, widths.get(name, 1)))
 
     def on_pass(self, bank, entry, source, op, line, shared):
         request = self.request_at(entry, "filter pass")
@@ -853,7 +879,7 @@ class TrackerBench:
         dut = self.dut
         knobs = self.knobs
         now = self.cycle
-        dut.snoop_ready.value = int(random.random() < knobs.snoop_ready_prob)
+        self.put("snoop_ready", int(random.random() < knobs.snoop_ready_prob))
 
         # snoops reaching their hosts
         for item in list(self.inv_arrivals):
@@ -902,11 +928,13 @@ class TrackerBench:
                 self.landings.append((snoop, dirty[0], timed_out))
             else:
                 self.dones.append((snoop, False, timed_out))
+        # A finished snoop has every answer in and none of them changes again
+        self.snoops = [snoop for snoop in self.snoops if not snoop["finished"]]
 
         if self.landing is None and self.landings:
             self.landing = self.landings.popleft()
-        dut.land_valid.value = int(self.landing is not None)
-        dut.land_entry.value = self.landing[0]["entry"] if self.landing else 0
+        self.put("land_valid", int(self.landing is not None))
+        self.put("land_entry", self.landing[0]["entry"] if self.landing else 0)
 
         if self.dones:
             snoop, dirty, timed_out = self.dones.popleft()
@@ -916,13 +944,13 @@ class TrackerBench:
                 request.timed_out = True
                 value, _ = self.golden_of(request.line)
                 self.golden[request.line] = (value, True)
-            dut.done_valid.value = 1
-            dut.done_entry.value = snoop["entry"]
-            dut.done_dirty.value = int(dirty)
-            dut.done_poison.value = 0
-            dut.done_timed_out.value = int(timed_out)
+            self.put("done_valid", 1)
+            self.put("done_entry", snoop["entry"])
+            self.put("done_dirty", int(dirty))
+            self.put("done_poison", 0)
+            self.put("done_timed_out", int(timed_out))
         else:
-            dut.done_valid.value = 0
+            self.put("done_valid", 0)
 
         valid = [[0] * QUARANTINE_SLOTS for _ in range(NUM_HOSTS)]
         lines = [[0] * QUARANTINE_SLOTS for _ in range(NUM_HOSTS)]
@@ -930,9 +958,9 @@ class TrackerBench:
             for slot, line in enumerate(sorted(self.quarantine[host])[:QUARANTINE_SLOTS]):
                 valid[host][slot] = 1
                 lines[host][slot] = line
-        dut.quarantine_valid.value = pack([pack(row, 1) for row in valid], QUARANTINE_SLOTS)
-        dut.quarantine_line.value = pack([pack(row, LINE_W) for row in lines],
-                                         QUARANTINE_SLOTS * LINE_W)
+        self.put("quarantine_valid", pack([pack(row, 1) for row in valid], QUARANTINE_SLOTS))
+        self.put("quarantine_line", pack([pack(row, LINE_W) for row in lines],
+                                         QUARANTINE_SLOTS * LINE_W))
 
     def writeback_passed(self, writeback):
         """A snoop response may go once this earlier writeback is allocated and routed."""
@@ -998,8 +1026,11 @@ class TrackerBench:
                 self.commit_seen.append((lane_value(monitor.commit_tag, TAG_W, lane),
                                          lane_value(monitor.commit_line, LINE_W, lane)))
 
+        # Inputs are taken from what the testbench drove, outputs are read
+        driven = self.driven
+
         # allocation, lane 0 first, then a recall in lane 1's slot
-        alloc_valid = int(dut.alloc_valid.value)
+        alloc_valid = driven["alloc_valid"]
         alloc_ready = int(dut.alloc_ready.value)
         alloc_ready_writeback = int(dut.alloc_ready_writeback.value)
         for lane in range(NUM_LANES):
@@ -1043,6 +1074,7 @@ class TrackerBench:
                 self.check(request not in self.line_order[request.line],
                            f"{request} linked twice after waiting for its bias")
                 self.line_order[request.line].append(request)
+                self.open_lines.add(request.line)
                 self.line_history[request.line].append(request)
 
         # A writeback or eviction answered at its link stage is marked there
@@ -1072,7 +1104,7 @@ class TrackerBench:
                          for port in range(RESULT_PORTS)])
 
         # snoops and landings
-        if int(dut.snoop_valid.value) and int(dut.snoop_ready.value):
+        if driven["snoop_ready"] and int(dut.snoop_valid.value):
             self.on_snoop(int(dut.snoop_entry.value), int(dut.snoop_hosts.value),
                           int(dut.snoop_excl.value), int(dut.snoop_land_dirty.value),
                           int(dut.snoop_line.value))
@@ -1080,30 +1112,32 @@ class TrackerBench:
             self.on_land()
 
         # memory commands
+        rd_taken = int(dut.rd_valid.value) & driven["rd_ready"]
+        wr_taken = int(dut.wr_valid.value) & driven["wr_ready"]
         for channel in range(NUM_CHANNELS):
-            if int(dut.rd_valid.value) >> channel & int(dut.rd_ready.value) >> channel & 1:
+            if rd_taken >> channel & 1:
                 entry = lane_value(dut.rd_entry, ENTRY_W, channel)
                 line = lane_value(dut.rd_line, LINE_W, channel)
                 self.on_read(channel, entry, line)
-            if int(dut.wr_valid.value) >> channel & int(dut.wr_ready.value) >> channel & 1:
+            if wr_taken >> channel & 1:
                 entry = lane_value(dut.wr_entry, ENTRY_W, channel)
                 line = lane_value(dut.wr_line, LINE_W, channel)
                 poison = lane_value(dut.wr_poison, 1, channel)
                 self.on_write(channel, entry, line, poison)
 
         # atomic issue
-        if int(dut.amo_issue_valid.value) and int(dut.amo_issue_ready.value):
+        if driven["amo_issue_ready"] and int(dut.amo_issue_valid.value):
             self.on_amo_issue()
 
         # responses
         rsp_valid = int(dut.rsp_valid.value)
-        rsp_ready = int(dut.rsp_ready.value)
+        rsp_ready = driven["rsp_ready"]
         for lane in range(NUM_LANES):
             if rsp_valid >> lane & rsp_ready >> lane & 1:
                 self.on_response(lane)
 
         # error log
-        if int(dut.elog_valid.value) and int(dut.elog_ready.value):
+        if driven["elog_ready"] and int(dut.elog_valid.value):
             self.received_elog.append((int(dut.elog_class.value), int(dut.elog_source.value),
                                        int(dut.elog_tag.value), int(dut.elog_addr.value)))
         if int(dut.elog_lost.value):
@@ -1122,6 +1156,7 @@ class TrackerBench:
         self.requests.append(request)
         self.by_entry[entry] = request
         self.line_order.setdefault(request.line, []).append(request)
+        self.open_lines.add(request.line)
         self.line_history.setdefault(request.line, []).append(request)
         self.counts["alloc"] += 1
         if request.op in WRITEBACKS:
@@ -1428,13 +1463,15 @@ class TrackerBench:
         # An entry is reused only once the tracker retired it, which the model
         # treats as soon as the request is complete and every earlier one too.
         # Answered writebacks and clean evictions are not in the chain.
-        for line, order in self.line_order.items():
-            for request in [r for r in order if r.complete and (r.solo or r.op == OP_EVICT)]:
+        for line in list(self.open_lines):
+            order = self.line_order[line]
+            for request in [r for r in order if (r.transparent or r.op == OP_EVICT) and r.complete]:
                 self.release(request)
                 order.remove(request)
             while order and order[0].complete:
                 self.release(order.pop(0))
-            self.line_order[line] = order
+            if not order:
+                self.open_lines.discard(line)
 
     def release(self, request):
         self.by_entry.pop(request.entry, None)
@@ -1450,7 +1487,13 @@ class TrackerBench:
             await RisingEdge(self.dut.clk)
 
     def outstanding(self):
-        return any(not request.complete for request in self.requests)
+        # Requests retired from the model are skipped from then on
+        while self.first_open < len(self.requests):
+            request = self.requests[self.first_open]
+            if not request.complete or self.by_entry.get(request.entry) is request:
+                break
+            self.first_open += 1
+        return any(not request.complete for request in self.requests[self.first_open:])
 
     async def drain(self, limit=20000):
         self.generate = [False, False]
@@ -1458,6 +1501,13 @@ class TrackerBench:
         knobs.hold_all_memory = False
         knobs.hold_lines = set()
         knobs.timeout_prob = 0.0
+        # What is left is worked off without backpressure and with short
+        # memory and filter latencies, so a long chain drains quickly.
+        for name in ("rd_ready_prob", "wr_ready_prob", "amo_ready_prob", "rsp_ready_prob",
+                     "pass_ready_prob", "snoop_ready_prob"):
+            setattr(knobs, name, 1.0)
+        knobs.mem_latency = (2, 4)
+        knobs.filter_latency = (3, 3)
         for _ in range(limit):
             await RisingEdge(self.dut.clk)
             if (not self.outstanding() and self.presented == [None, None]
