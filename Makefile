@@ -1,7 +1,7 @@
 BUILD_DIR ?= $(CURDIR)/build
 PYTHON ?= python3
 SEED ?= 1
-JOBS ?= 2
+JOBS ?= $(shell nproc)
 TESTS ?=
 BACKEND ?= default
 
@@ -21,11 +21,14 @@ FORMAL_SCRIPT := formal/run.sh
 include $(TOOLS_DIR)/tools.mk
 include $(TOOLS_DIR)/synth.mk
 
-ifeq ($(BACKEND),verilator)
-RUNNER_BACKEND := --backend verilator
-else
-RUNNER_BACKEND := --backend hook --sim-hook $(SIM_HOOK)
+BUILD_THREADS ?= 2
+TIMEOUT_SCALE ?= 1
+SIM_HOOK := $(SIM_HOOK_$(BACKEND))
+ifeq ($(SIM_HOOK),)
+$(error BACKEND=$(BACKEND) names no simulator hook)
 endif
+RUNNER_BACKEND := --backend hook --sim-hook $(SIM_HOOK)
+TEST_DIR := $(BUILD_DIR)/test$(if $(filter default,$(BACKEND)),,-$(BACKEND))
 
 .PHONY: all lint elab test coverage unit-sv mutants model formal clean lint-waivers
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -78,20 +81,29 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # SIMULATION
 test:
-	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/test $(RUNNER_BACKEND) \
+	$(PYTHON) dv/run_tests.py --build-dir $(TEST_DIR) --sim-hook $(SIM_HOOK) \
+	  --build-threads $(BUILD_THREADS) --timeout-scale $(TIMEOUT_SCALE) \
 	  --seed $(SEED) --jobs $(JOBS) --tests "$(TESTS)"
 
 # COVERAGE
-# The same tests under Verilator with line and branch coverage, then the
-# merged figures and the test plan's cover points against their minimums.
+# The same tests with line and branch coverage, then the merged figures and
+# the test plan's cover points against their minimums. The tops are built at
+# the reduced sizes, which have the same lines and branches, and with the
+# cover points of the test plan bound in.
 COVERAGE_MIN ?= 90
-COVERAGE_EXCLUSIONS := dv/coverage_exclusions.tsv
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_SIZES := TRACKERS=64 FILTER_SETS=512
 
 coverage:
-	$(PYTHON) dv/run_tests.py --build-dir $(BUILD_DIR)/coverage --backend verilator --coverage \
-	  --seed $(SEED) --jobs $(JOBS) --tests "$(TESTS)"; status=$$?; \
-	$(PYTHON) dv/coverage_report.py --build-dir $(BUILD_DIR)/coverage \
-	  --exclusions $(COVERAGE_EXCLUSIONS) --minimum $(COVERAGE_MIN) || exit 1; \
+	@rm -f $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
+	@$(call coverage_clean,$(COVERAGE_DIR))
+	$(PYTHON) dv/run_tests.py --build-dir $(COVERAGE_DIR) --sim-hook $(COVERAGE_HOOK) \
+	  --coverage --top-parameters "$(COVERAGE_SIZES)" --top-files dv/cover/cover.f --build-threads $(BUILD_THREADS) \
+	  --timeout-scale $(TIMEOUT_SCALE) --seed $(SEED) --jobs $(JOBS) --tests "$(TESTS)"; status=$$?; \
+	$(call coverage_merge,$(COVERAGE_DIR)) && \
+	$(PYTHON) dv/coverage_report.py --build-dir $(COVERAGE_DIR) \
+	  --exclusions dv/coverage_exclusions.tsv --test-plan doc/test_plan.rst \
+	  --minimum $(COVERAGE_MIN) || exit 1; \
 	exit $$status
 
 # SYSTEMVERILOG UNIT BENCHES
@@ -100,7 +112,7 @@ unit-sv:
 
 # MUTANTS
 # Units whose own tests pass have their rows of the mutant table run in CI.
-MUTANT_UNITS ?= amo mem buffer regs tracker ingress egress filter snoop bias accel
+MUTANT_UNITS ?= amo mem buffer regs tracker ingress egress filter snoop bias accel core
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants $(RUNNER_BACKEND) \
@@ -114,7 +126,7 @@ model:
 # FORMAL PROOFS
 formal:
 	@test -f $(FORMAL_SCRIPT) || { echo "formal: $(FORMAL_SCRIPT) is missing"; exit 1; }
-	BUILD_DIR=$(BUILD_DIR)/formal bash $(FORMAL_SCRIPT)
+	BUILD_DIR=$(BUILD_DIR)/formal JOBS=$(JOBS) bash $(FORMAL_SCRIPT)
 
 clean:
 	rm -rf $(BUILD_DIR)

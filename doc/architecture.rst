@@ -49,9 +49,10 @@ Request flow
    entry number from a registered free list. After the handshake ingress
    writes the write data into the entry's line slot, or the atomic operand
    into its operand slot, and then signals the fill.
-3. The line CAM compares the new line against every chain tail in one cycle
-   and selects and links in the next. A request that finds no living tail
-   becomes the head of its line.
+3. One cycle after allocation the line CAM compares the new line against
+   every chain tail, and it selects and links in the next cycle, from the
+   registered bias answer. A request that finds no living tail becomes the
+   head of its line.
 4. A head makes its filter pass (see Coherence). Reads and atomics then issue
    their memory read through the queue of the line's channel, in parallel
    with any snoop, and writes issue their memory write once filled and
@@ -91,7 +92,9 @@ Pipelining
 The long paths are cut as follows:
 
 - the line CAM compares in one stage and selects in the next, with a bypass
-  for an entry allocated in the cycle before;
+  for an entry compared in the cycle before;
+- the bias answer is registered in the bias unit, so the link decision and
+  the pass bypass start from flops;
 - free entry numbers come from a FIFO, and every queue is a linked list over
   a next-entry array (one for the resource queues, one for the pass and snoop
   queues), so nothing searches the 256 entries;
@@ -294,7 +297,10 @@ match, every valid entry on the new line, so the link stage knows all of them.
 A ``WR_EVICT`` from host h merges when one of them waits for its pass, has a
 snoop to h still to send or outstanding, or becomes active in this very cycle
 through a wake-up or a same-cycle head on lane 0. A pass of the target decided
-in the same cycle keeps the merge only if h was its exclusive holder. A merged
+in the same cycle keeps the merge only if h was its exclusive holder. Each
+target has a second merge place for the host that does not hold the first, so
+a writeback from a host without the line cannot shut out the owner's. The
+target waits for the fills of both merged writers. A merged
 writeback joins no chain. The CAM neither links it nor lets a later request
 link behind it. It is answered ``CMP`` after its fill and retires at once. An
 ``EVICT`` that finds any entry on its line is answered ``CMP`` the same way and
@@ -315,7 +321,13 @@ answered ``CMP``, writes nothing and is logged once as
 - the check finds a quarantined tag of h for the line or its set;
 - it merged into an entry that still waited for its pass, and that pass shows
   h was not the exclusive holder. The dirty mark is cleared and the target
-  reads memory;
+  reads memory, unless a second-place writeback has already landed;
+- it took the second place without a live snoop, and the target's pass sends
+  no ``INV`` to h. Such a writeback waits at the head of its route queue until
+  the target has passed or its pass has been refused, and when it lands it
+  keeps any later first-place writeback from landing. One that landed after a
+  refusal and is found stale poisons the line when the first place's host is
+  the exclusive holder, and clears the dirty mark otherwise;
 - it joined the chain and its own pass reports ``requester_excl`` clear.
 
 The live answer matters for a writeback that crosses an ``INV_SET``. Its
@@ -328,8 +340,9 @@ Recalls
 A ``PassVictim`` puts the victim line, the set and way, and the refused
 requester into a four-deep recall list, whose ways already count as busy. A
 victim that finds the list full is refused like a full set. The recall takes
-lane 1's allocation slot and CAM port for one cycle, with both of lane 1's
-readies low, and is not shown by the commit monitor. It chains on the victim's
+lane 1's allocation slot and CAM port for one cycle in which lane 1 offers no
+request, and is not shown by the commit monitor. After 31 cycles of waiting it
+gets the next slot with both of lane 1's readies low. It chains on the victim's
 line like any request, so every request on that line allocated before it
 passes first and still finds the line held. It holds the victim way busy from
 its allocation, snoops every holder in its own pass, writes dirty data, and
@@ -345,23 +358,29 @@ Reserves
 
    "lane quota", "requests of one lane", "up to ``QUOTA_MAX``, from entries left free beyond ``INT_RESERVE`` and the unused writeback reserves"
    "writeback reserve", "``WR_EVICT`` and ``EVICT`` of one host", "``TRACKERS`` / 8 per host, 32 at full size"
-   "internal", "victim recalls, flip probes and flip recalls", "``INT_RESERVE``, and any entry left outside the writeback reserves"
+   "internal", "victim recalls, flip probes and flip recalls", "up to ``TRACKERS`` / 16 held at once, from ``INT_RESERVE`` and any entry left outside the writeback reserves and the lanes' ``QUOTA_MIN``"
 
 At full size the writeback reserve is as deep as the host's writeback queue in
 ingress, so every writeback ahead of a snoop response finds an entry. At
 ``TRACKERS = 64`` the reserve shrinks to 8 while the ingress queue stays 32
 deep, so there a long burst of writebacks waits for reserve entries to retire.
-A recall may share a cycle with a lane 0 request only when two entries outside
-the writeback reserves are free.
+An internal entry may share a cycle with a lane 0 request only when two entries
+outside the writeback reserves and the lanes' minimums are free. The lane and
+reserve counts take a retirement in two register stages (the retire ports,
+then the pools of the retired entries), and the free count used beside them
+leaves out the retirements of the first stage, so every limit sees a
+retirement three cycles late.
 
 Bias
 ~~~~
 
 Every lane request except ``WR_EVICT`` and ``EVICT`` is looked up in the bias
-unit in its allocation cycle, beside the line CAM compare, and the answer
-arrives in the link stage. A lane is held while its ``lookup_ready`` is low,
-and an ``RD_S`` or ``RD_E`` also while its ``cacheable_ready`` is low. Internal
-entries are never looked up.
+unit in its allocation cycle. The unit decides in the next cycle, beside the
+line CAM compare, and its registered answer arrives in the link stage, two
+cycles after allocation. Every request, looked up or not, goes through the
+intake register between allocation and the CAM compare. A lane is held while
+its ``lookup_ready`` is low, and an ``RD_S`` or ``RD_E`` also while its
+``cacheable_ready`` is low. Internal entries are never looked up.
 
 .. csv-table::
    :header: "Answer", "Link stage"
@@ -381,7 +400,10 @@ of the commit order, and the waiter's own pass later sees the line as they
 left it.
 
 The eight fill lists and four lock lists are linked lists over one next-entry
-array, with a head, tail and count per list. Up to three entries join in a
+array, with a head, tail and count per list. The links of a cycle's appends
+are written into the array one cycle later, and a waiter that leaves in that
+cycle takes its successor from the pending write, which keeps the array's
+write decode off the verdict. Up to three entries join in a
 cycle, in age order: a waiter moved from a fill list to a lock list, then lane
 0, then lane 1. The walk picks one list a cycle, round robin among the lists
 whose release bit is high and which are not empty, and presents its head on
@@ -402,14 +424,18 @@ clear of the unit's stop rule.
    "lock", "``BiasLocked``", "stays at the head"
 
 Lane 1's slot is kept free in every verdict cycle, so a released waiter
-compares exactly in the cycle of its verdict and links in the next, like a
-new request. The unit keeps a fill buffer or lock catching arrivals for at
-least one cycle after its last waiter left, so a request of the same page
-that links without waiting compares at the earliest one cycle after the
-waiter and finds it in the link-stage bypass. Internal entries wait for a
+takes lane 1's place in the intake register, compares one cycle after its
+verdict and links in the next, like a request allocated in the verdict
+cycle. The unit keeps a fill buffer or lock catching arrivals for at least
+one cycle after its last waiter left, so a request of the same page that
+links without waiting compares at the earliest one cycle after the waiter
+and finds it in the link-stage bypass. Internal entries wait for a
 slot that no verdict holds, so while one waits the walk presents at most every
 other cycle. Without that, reads parked on two fill lists would retry in
 every slot and starve the probes and recalls of the flip that frees a lock.
+The walk also presents nothing in a cycle that follows a lane 1 allocation,
+unless it has been held that way for 31 cycles, so a stream of lane 1
+requests loses at most one slot in 32 to verdicts.
 
 Drains and flip entries
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -20,9 +20,9 @@ Structure
    :header: "Module", "Job"
    :widths: 18 60
 
-   "``ak_bias_unit``", "top: link-stage registers, cache port sharing, lane ready, table write port, error reports"
+   "``ak_bias_unit``", "top: answer-stage inputs, answer register, cache port sharing, lane ready, table write port, error reports"
    "``ak_bias_cache``", "two lookup copies of 256 sets by 4 ways, one table line (tag and 64 bias bits) a way; valid bits and tree pseudo-LRU in flops"
-   "``ak_bias_decide``", "link-stage decisions of both lanes and of the waiter resolver, fill and lock takes"
+   "``ak_bias_decide``", "answer-stage decisions of both lanes and of the waiter resolver, fill and lock takes"
    "``ak_bias_fill``", "8 fill buffers: table reads, stale data, cache writes, waiter counts"
    "``ak_bias_lock``", "4-entry lock table, waiter counts, queue of device-to-host flips in lock order"
    "``ak_bias_hot``", "16-entry hot-page detector"
@@ -52,16 +52,24 @@ hit to its set in the same cycle. These only age a replacement choice.
 Lookup pipeline
 ---------------
 
-A lookup is presented in the allocation cycle, in parallel with the line CAM
-compare, and is answered in the next cycle, the tracker's link stage.
+A lookup is presented in the allocation cycle, in parallel with the tracker's
+intake register, and is decided in the next cycle, the answer stage. The
+answer is registered there and reaches the tracker in its link stage, one
+cycle later.
 
-1. Allocation cycle: the lane's copy reads the set.
-2. Link stage: tag compare, the fill buffer and lock compares, and the
-   decision below. The answer is combinational from registers and RAM
-   outputs. The set's valid bits are read here from the registered set,
-   which keeps the 256-way select off the lookup inputs. A way that the write
-   of the read cycle made valid is masked, because the RAM returned the old
-   word of that way.
+.. csv-table::
+   :header: "Cycle", "Bias unit", "Tracker"
+   :widths: 14 44 36
+
+   "allocation", "the lane's copy reads the set", "entry allocated, request held in the intake register"
+   "answer stage", "tag compare, fill buffer and lock compares and the decision below. Fill buffers and locks are taken or joined and waiter counts raised. The answer is registered", "line CAM compare against the chain tails"
+   "link stage", "answer held in its register", "link on ``BiasHost`` or ``BiasDevice``, append to a list on ``BiasMiss`` or ``BiasLocked``"
+
+In the answer stage the answer is combinational from registers and RAM
+outputs. The set's valid bits are read there from the registered set, which
+keeps the 256-way select off the lookup inputs. A way that the write of the
+read cycle made valid is masked, because the RAM returned the old word of
+that way.
 
 The decision for a page, in order:
 
@@ -92,6 +100,54 @@ not write the cache), and every later request to its page queues behind it.
 When the buffer releases it, the resolver takes a lock for it, or answers
 ``BiasMiss`` again while no lock is free.
 
+Answer register
+~~~~~~~~~~~~~~~
+
+The tracker's link decision, its device flag and its pass bypass start from
+the registered answer, which keeps the cache RAM outputs, the tag compare and
+the fill and lock compares out of the tracker's cycle. The register holds, per
+lane, the answer and its fill buffer or lock number. The tracker holds the
+request itself in its intake register and its CAM compare result in the CAM
+stage registers, as before.
+
+Every side effect of a decision is made in the answer stage: fill buffers and
+locks are taken, page mask bits set and waiter counts raised there. A
+decision in the next cycle therefore sees the state that includes the staged
+request, and no event in the cycle between the decision and the link can make
+a registered answer wrong, and no answer is forwarded or retried. The table
+lists the events of that cycle:
+
+.. csv-table::
+   :header: "Event in the link stage of a request", "Why its registered answer stands"
+   :widths: 34 60
+
+   "table data lands for its fill buffer", "the request is counted in the buffer, which cannot free before the tracker has released it. The tracker appends it in the link stage and walks it from the next cycle"
+   "a lock is taken on its page (hot page, other lane, resolver)", "a ``BiasHost`` or ``BiasDevice`` request links in this cycle. The drain of the page is raised at least two cycles after the take, and the snapshot includes entries that link in its own cycle"
+   "a lock or fill buffer is freed", "a waiter joins in its answer stage, and a lock or buffer frees only with a count of 0 and no join in that cycle or the cycle before"
+   "a lock's last waiter leaves and the list is empty in the tracker", "the unit counts the waiter that the tracker appends in this cycle, so the lock stays. The tracker walks a list only while it holds an entry, and a verdict only removes a waiter that was presented in the cycle before"
+   "flip check read, update write or unlock", "the cache read stays in the allocation cycle and the decision in the answer stage, so the check, the update and the lock's extra cycle after the unlock are timed as before"
+   "``BIAS_CLEAR`` ends or ``BIAS_BASE`` or ``BIAS_SIZE`` changes", "the answer was decided before the end and is ordered before it. Waiters counted in a buffer that turns stale are resolved with the buffer's other waiters"
+   "a request of the page on the other lane", "in the same cycle, lane 1's decision sees lane 0's takes. One cycle later, the later decision sees the earlier one's takes and joins, and the later CAM compare finds the earlier request in the link-stage bypass when it links"
+   "a waiter of the page is released from a list", "the waiter takes lane 1's place in the intake register in its verdict cycle. Its buffer or lock catches arrivals for at least one more cycle, so a request that is not caught compares after the waiter and finds it in the link-stage bypass or as a tail"
+
+A waiter moved to a lock list in its verdict cycle is appended before the
+lane arrivals of that cycle, whose answers were decided one cycle earlier.
+This is allocation order, because a lane request of a page waited on in a
+fill buffer joins that buffer, never the page's lock, and the page's mask bit
+stays set until the buffer is freed.
+
+The CAM compare moves to the answer stage with the rest of the tracker's
+intake, so writebacks and internal entries take the same step and the line
+chains keep allocation order. A writeback's merge is decided in the link
+stage, with the registered answer of a lane 0 request of the same cycle, in
+the same way as the pair link (a lane 0 request that waits heads nothing).
+The writeback route credit is still counted from the allocation cycle, and
+the commit monitor shows a commit in the link stage.
+
+The unit's checker asserts the two timing rules that this relies on: a drain
+is never raised in the cycle after the lock of its page was taken, and a fill
+buffer or lock is never free in the cycle after a waiter left it.
+
 Lane ready
 ~~~~~~~~~~
 
@@ -99,8 +155,8 @@ Lane ready
 is low for the single cycle in which the flip sequencer borrows lane 0's
 cache copy (twice for a host-to-device flip, once for the other direction).
 ``cacheable_ready[l]`` is high when at least l + 1 fill buffers are certain to
-be free in the link stage two cycles on, counting the ``RD_S`` and ``RD_E`` in
-the link stage and in the allocation stage and one prefetch. Only the fill
+be free in the answer stage two cycles on, counting the ``RD_S`` and ``RD_E`` in
+the answer stage and in the allocation stage and one prefetch. Only the fill
 buffers need this reserve, because a read that finds no lock parks.
 
 Fill buffers
@@ -112,6 +168,14 @@ held). Reads are issued one a cycle from a registered offer, picked round
 robin. ``rd_id`` is the buffer number and comes back with the data. Poison or
 an error on the read turns every bit of the line to host and queues an
 ``ElogBiasRead`` report with the DPA of the table line.
+
+The buffer then writes the line back to the table as host bias, in one
+full-line write of zeros, and stays allocated until that write's response has
+returned, so no later read of the line can overtake it. One write back is
+outstanding at a time, because write responses carry no id. It takes the
+table write port only while the flip sequencer is idle and no clear runs, and
+a flip's write waits behind it. A page that flips while the write back waits
+is left out of its strobe, so the flip's byte stays.
 
 A flip updates the bits of a buffer in ``FillData`` that holds its line, and
 marks a buffer in ``FillWait`` stale. A stale buffer drops its data when it
@@ -138,6 +202,13 @@ after the unlock. It stays, catching new arrivals, until its waiter count is
 0 and no lookup joined in that cycle, and at least one cycle after the
 unlock.
 
+Fill buffers and locks add the joins of a cycle to their waiter counts one
+cycle later, which keeps the count adders off the decisions. A buffer or lock
+with joins still to be counted is not freed. A waiter cannot be released
+before the cycle after its join, because the tracker lists it in the link
+stage and presents it one cycle later at the earliest, so no count goes
+below 0.
+
 The tracker walks a list while ``fill_release`` or ``lock_release`` of that
 list is high. It presents the head waiter on ``resolve_*`` and gets the
 verdict one cycle later:
@@ -162,7 +233,7 @@ Hot-page detector
 -----------------
 
 The detector has 16 entries of (page, count, first cycle, old). It is fed one
-cycle after the link stage by every atomic lookup answered ``BiasHost`` on a
+cycle after the answer stage by every atomic lookup answered ``BiasHost`` on a
 page inside the table, lane 0 first. It runs in two stages:
 
 - The compare stage compares both pages with the 16 entries and registers
@@ -182,7 +253,7 @@ old. The new counts are compared with
 one-cycle request another cycle later. The sequencer accepts it only when it
 is idle, no device-to-host flip is queued, no clear runs, a lock is free, no
 other lock is taken in that cycle, the page is not locked or waited on in a
-fill buffer, and no ``RD_S`` or ``RD_E`` of the page is in the link stage. An
+fill buffer, and no ``RD_S`` or ``RD_E`` of the page is in the answer stage. An
 accepted page leaves the detector. A dropped page keeps counting and asks
 again at its next atomic. The threshold, the window and the table base and
 size are used from flops one cycle after they change.
@@ -289,7 +360,7 @@ Interfaces
    "``lookup_atomic[l]``", "tracker", "the request is an atomic, host or accelerator"
    "``lookup_ready[l]``", "bias", "any lookup may be presented on lane l"
    "``cacheable_ready[l]``", "bias", "an ``RD_S`` or ``RD_E`` may be presented on lane l"
-   "``result[l]``", "bias", "answer in the next cycle: ``BiasHost``, ``BiasDevice``, ``BiasMiss``, ``BiasLocked``"
+   "``result[l]``", "bias", "answer two cycles after the lookup: ``BiasHost``, ``BiasDevice``, ``BiasMiss``, ``BiasLocked``"
    "``result_fill[l]``", "bias", "fill buffer list of a ``BiasMiss``"
    "``result_lock[l]``", "bias", "lock list of a ``BiasLocked``"
    "``fill_release[f]``", "bias", "list of fill buffer f may be walked"
@@ -341,7 +412,8 @@ What the tracker must do
   ``EVICT``, in the allocation cycle, and hold a lane's allocation while
   ``lookup_ready`` (any request) or ``cacheable_ready`` (``RD_S``, ``RD_E``) of
   that lane is low.
-- Link the request in its link stage only on ``BiasHost`` or ``BiasDevice``.
+- Link the request in its link stage, two cycles after the lookup, only on
+  ``BiasHost`` or ``BiasDevice``.
   On ``BiasDevice`` the request makes no filter pass. On ``BiasMiss`` append
   the entry to fill list ``result_fill``, on ``BiasLocked`` to lock list
   ``result_lock``, lane 0 before lane 1. An unlinked entry is in no line chain
@@ -350,15 +422,16 @@ What the tracker must do
   next-entry array as for the resource queues). Walk a list only while its
   release bit is high, one resolve a cycle, and act on each verdict as the
   release table says. A moved waiter goes to the tail of the lock list in the
-  cycle its verdict arrives. A waiter linked from a list is searched in the
-  line CAM and linked like a new request. Linking must keep the lists' order.
+  cycle its verdict arrives. A waiter linked from a list enters the line CAM
+  like a request allocated in its verdict cycle, and links two cycles after
+  the verdict. Linking must keep the lists' order.
 - Answer the drain: in the ``drain_ready`` cycle, take a snapshot of every
   valid linked entry whose line lies in ``drain_page`` (page compare beside
   the line CAM, including entries linking in that cycle), and pulse
   ``drain_done`` once every snapshot entry has retired. Unlinked waiters and
   later arrivals are not in the snapshot. The unit sends the drain at least
-  two cycles after the lock became visible to lookups, so a request answered
-  before the lock has linked by then.
+  two cycles after it took the lock, so a request answered without the lock,
+  at the latest in the take cycle, has linked by then.
 - Never hold more waiters than it has entries. The unit counts at most 256
   waiters a list, and its checker asserts it.
 - Allocate ``TrkIntProbe`` and ``TrkIntFlipInv`` entries from the internal
@@ -410,6 +483,7 @@ table bytes written, the clear writes, the error log and the event counts.
    "``hot_page_window_edge``", "a second atomic 99 cycles later counts, 100 cycles later restarts"
    "``hot_page_capacity``", "a 17th page is not counted until the others age out"
    "``hot_page_waited_on_fill``", "a request for a page waited on in a fill buffer is dropped and asked again"
+   "``hot_page_found_device_under_arrivals``", "a hot page that the cache shows device-biased unlocks with no flip, while requests of the page arrive on both lanes in every cycle around the take and the unlock"
    "``flip_host_to_device``", "drain, 64 probes, 37 held lines with 32 recalls outstanding, table write, waiters linked in order, a read waiter relocks and flips back"
    "``flip_device_to_host``", "``RD_S`` becomes the first waiter, a same-cycle ``RD_S`` and atomic on one line, no probes"
    "``lock_table_full``", "4 locks, a fifth read parks on a fill buffer with a request behind it, other lookups go on"
@@ -419,7 +493,9 @@ table bytes written, the clear writes, the error log and the event counts.
    "``random_evicting``", "2,500 random requests over lines that crowd their sets"
 
 The bench keeps at most 256 requests allocated, as the tracker does, and
-starts the unit from a random state. The module runs in about 35 s on the
+starts the unit from a random state. Like the tracker, it takes each answer
+from the register one cycle after the decision, and the model applies the
+table data that landed in the decision cycle only after that answer. The module runs in about 35 s on the
 simulator and also passes on Verilator. Thirteen one-line faults put into the
 unit by hand were each caught by at least one test. Random runs of 12,000
 requests on eight further seeds passed as well.
@@ -444,11 +520,16 @@ flops.
 Known limits
 ------------
 
-- The link-stage answer is combinational from the cache RAM outputs through
-  tag compare, bit select and the lane 0 to lane 1 forwarding. It met timing
-  against a 30% output budget, but the tracker's link logic follows it in
-  the same cycle. If the two together miss 400 MHz, the answer can be
-  registered, which moves the tracker's link stage one cycle later.
+- The answer register adds one cycle to every request, so the atomic on a
+  held line takes 239 cycles in 2H and 235 in 1H against the limit of 240
+  (``make test TESTS=test_snoop``), one cycle more than before.
+- The netlist of the 1H build with the registered answer (``make synth-1h``)
+  was timed again by hand, outside the make targets, for paths from the bias
+  unit. The resolver verdict into the waiter-list links missed by 126 ps and
+  the answer-stage decision into the lock waiter counts by 112 ps. The late
+  join counts and late list links that target both have not been synthesized
+  yet.
+
 - The clear of a ``BIAS_SIZE`` of 256 or more (256 MB, 4 M lines) is not
   simulated. The clamp is checked only by reading the RTL.
 - A parked read retries on every resolve until a lock frees, which costs

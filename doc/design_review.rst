@@ -8,7 +8,14 @@ added the cases S1 to S6. Every case below held for the plan as written and was
 fixed in the architecture. The protocol models then found M1, and showed that
 the S4 fix as first written was not enough (M2). Both held for the
 specification before the fixes named here were added to it. The last column names the test, model or run that
-covers the case, or says that none does yet.
+covers the case. Every test named there runs in CI (``make test``).
+
+Later findings are in the same table. B1 to B4 come from a review of the
+registered bias answer (one added cycle between the bias cache and the
+tracker's link stage), made before its RTL was written by a reader who had only
+the specification and a one-page note of the stage. G1 to G10 are gaps found in
+the built design by tests and probes. G10 is still open and is listed in the
+README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -30,9 +37,9 @@ covers the case, or says that none does yet.
        They wait in allocation order on a 4-entry lock table and are linked at
        unlock. A page is locked from the moment a device-to-host flip becomes
        necessary.
-     - Message model (see Protocol models) and
-       ``test_protocol_cases.test_lock_waiter_linked``, which fails until the
-       bias unit is built, because no flip happens and host 0 keeps line 1.
+     - Message model (see Protocol models),
+       ``test_protocol_cases.test_lock_waiter_linked`` and
+       ``test_page_bias.test_r1_atomic_on_held_line_of_flipping_page``.
    * - R2
      - The tracker is full of atomics waiting on snoops to host 0. Host 0
        evicts a dirty line and then answers its snoops. The writeback finds no
@@ -68,9 +75,8 @@ covers the case, or says that none does yet.
      - Merged dirty data marks the data slot dirty, and a dirty slot is
        written to memory before its owner retires.
      - Message model (see Protocol models),
-       ``test_review.test_r4_dirty_data_reaches_memory`` with host requests in
-       place of the accelerator, whose port is not built, and
-       ``test_protocol_cases.test_dirty_mark``.
+       ``test_review.test_r4_dirty_data_reaches_memory`` (host requests in
+       place of the accelerator) and ``test_protocol_cases.test_dirty_mark``.
    * - R5
      - ``RD_E`` to line A has passed the filter and its data is in flight. A
        double-bit error elsewhere in the set starts a set invalidation, and
@@ -81,9 +87,7 @@ covers the case, or says that none does yet.
        entry holds a way of the set before it sends ``INV_SET``.
      - Message model (see Protocol models),
        ``test_review.test_r5_set_invalidation_after_grant`` and
-       ``test_protocol_cases.test_set_inv_overtakes_grant``. Both fail for
-       now, because the testbench has no path yet to the filter tag RAM
-       through which it injects the double-bit error.
+       ``test_protocol_cases.test_set_inv_overtakes_grant``.
    * - R6
      - A read and a write on one channel share an AXI ID. The memory returns
        B before R, which AXI allows, and a single list per ID routes each
@@ -125,7 +129,8 @@ covers the case, or says that none does yet.
      - High
      - One pass queue per filter bank, off the lane pipeline. A pass that
        changes nothing skips its write.
-     - Not yet covered (snoop filter not built).
+     - ``test_two_host.test_read_write_mix_rate_two_hosts`` (2H, both ports
+       loaded, every request making its filter pass).
    * - R11
      - With one page per bias cache entry, a random mix over 64 MB misses 94%
        of the time, and four fill buffers hold the lane near 0.08 requests a
@@ -133,7 +138,8 @@ covers the case, or says that none does yet.
      - High
      - Each entry holds a table line of 64 pages, there are 8 fill buffers,
        and only ``RD_S`` and ``RD_E`` wait on a miss.
-     - Not yet covered (bias unit not built).
+     - ``test_page_bias.test_r11_read_write_mix_rate`` (both builds, table
+       over 64 MB).
    * - S1
      - A write of line L retires while its B is still outstanding. A read of
        L that allocates next finds no CAM hit, issues AR at once, and a
@@ -157,8 +163,7 @@ covers the case, or says that none does yet.
        and its data wins over memory data.
      - Message model (see Protocol models),
        ``test_review.test_s2_writeback_merges_before_pass`` and
-       ``test_protocol_cases.test_writeback_before_pass``. The first fails for
-       now, because it needs the double-bit error injection (see R5).
+       ``test_protocol_cases.test_writeback_before_pass``.
    * - S3
      - An ``RD_S`` that misses the bias cache is linked and waits for its
        fill. A host-to-device flip of the same page then waits for the
@@ -167,8 +172,8 @@ covers the case, or says that none does yet.
      - A cacheable read that misses, and later non-writeback requests to its
        page, wait unlinked in allocation order on the fill buffer. Once the
        bias is known they are linked or moved to the page lock.
-     - Not yet covered (bias unit not built). The protocol models leave out the
-       bias cache and its fills.
+     - ``test_page_bias.test_s3_flip_while_read_waits_for_fill``. The protocol
+       models leave out the bias cache and its fills.
    * - S4
      - After a snoop timeout drops host 0 from the filter, host 1 writes L
        and completes. Host 0 later evicts its stale copy with ``WR_EVICT`` and
@@ -187,9 +192,9 @@ covers the case, or says that none does yet.
      - High
      - The page stays locked to new requests until its last waiter has been
        linked.
-     - Pipeline model (see Protocol models) and
-       ``test_protocol_cases.test_lock_waiter_overtaken``, which fails until
-       the bias unit is built, because the flip it waits for never happens.
+     - Pipeline model (see Protocol models),
+       ``test_protocol_cases.test_lock_waiter_overtaken`` and
+       ``test_page_bias.test_s5_waiters_stay_ahead``.
    * - S6
      - Clean evictions that crossed snoops fill the writeback reserve behind
        their atomics. The next ``EVICT`` waits in ingress, every snoop
@@ -198,12 +203,9 @@ covers the case, or says that none does yet.
      - High
      - An ``EVICT`` that finds an active entry on its line completes at once
        with ``CMP`` and takes no tracker entry.
-     - Pipeline model (see Protocol models) and
-       ``test_review.test_s6_evict_meets_active_entry``.
-       ``test_protocol_cases.test_evict_reserve`` fails: it waits for host 0's
-       read of line 1 while host 0 holds its snoops, and under the recall rule
-       of R3 that read is refused until the recall of line 0 retires, which
-       needs the held snoop. The case file needs the release before that wait.
+     - Pipeline model (see Protocol models),
+       ``test_review.test_s6_evict_meets_active_entry`` and
+       ``test_protocol_cases.test_evict_reserve``.
    * - M1
      - Host 0 holds line A modified. Host 0's ``RD_S`` to line B of the same
        set picks A as victim, and the CAM search finds nothing. Before the
@@ -229,5 +231,129 @@ covers the case, or says that none does yet.
        tag for the line.
      - Message model (see Protocol models),
        ``test_review.test_m2_writeback_with_quarantined_tag`` and
-       ``test_protocol_cases.test_writeback_under_set_inv``. Both fail for
-       now, because they need the double-bit error injection (see R5).
+       ``test_protocol_cases.test_writeback_under_set_inv``.
+
+   * - B1
+     - In 2H, host 0 sends ``RD_E`` and host 1 sends ``WR_EVICT`` of a line
+       that host 1 holds modified, in the same cycle or one apart. With the
+       bias answer registered, the writeback's merge choice would be made
+       before the read's answer is known. If it guesses that the read waits,
+       the writeback chains, the read takes memory data ahead of it and host
+       0 gets the old line with ``GrantE``.
+     - High
+     - Writebacks pass the same intake register as requests, and the merge is
+       decided in the link stage from the read's registered answer.
+     - ``test_page_bias.test_writeback_beside_read_for_ownership`` (2H),
+       writeback sent from three cycles before to three after the read, both
+       hosts.
+   * - B2
+     - The line CAM compare moves one cycle after allocation, so a same-line
+       atomic allocated in the cycle a poisoned atomic's DRS leaves reads
+       memory again and logs a second entry.
+     - Low
+     - None needed. The specification binds only atomics allocated after
+       that DRS, and the reference model accepts either log count for one
+       allocated in that cycle.
+     - ``test_page_bias.test_atomic_beside_poisoned_drs`` (both builds),
+       second atomic landed from 15 cycles before to 15 after the DRS.
+   * - B3
+     - The bias unit counts a waiter one cycle before the tracker lists it. A
+       hot page found already device-biased unlocks with a waiter counted but
+       not yet listed, and a lock freed on an empty list loses that waiter.
+     - Low
+     - A fill buffer or lock frees only on the unit's own count, and the
+       tracker walks only lists that are not empty.
+     - ``test_bias.hot_page_found_device_under_arrivals`` and the bias
+       checker's assertions.
+   * - B4
+     - The note of the stage did not state what the stage holds, nor the
+       drain and release timing its safety argument relies on.
+     - Low
+     - Stated in the bias unit notes (Answer register), and asserted as
+       ``drain_after_answered_links``, ``lock_catches_after_release`` and
+       ``fill_catches_after_release`` in the bias checker.
+     - Every bias bench and top-level run (bound checker).
+   * - G1
+     - A table line read with poison leaves its pages host-biased while
+       memory still says device. After an eviction and a clean re-read, a
+       page is device-biased while a host holds one of its lines, and a
+       device atomic writes that line without a snoop.
+     - High
+     - The line is written back as host bias (one full-line write of zeros)
+       before any later read of it, and the error is logged.
+     - ``test_gap_coherence.test_poisoned_table_line_written_back`` (both
+       builds) and ``test_page_bias.test_poisoned_table_read``.
+   * - G2
+     - A ``WR_EVICT`` from a host that does not hold the line exclusive takes
+       the one merge place of an entry waiting for its pass. The exclusive
+       holder's writeback then chains and its data misses the entry.
+     - High
+     - One merge place per host. A writeback is kept only when its host held
+       the line exclusive or a live snoop or ``INV_SET`` covered it, and a
+       stale one is discarded and logged.
+     - ``test_gap_coherence.test_stale_writeback_beside_waiting_entry`` (2H).
+   * - G3
+     - An ``EVICT`` answered while only a waiting entry is on its line leaves
+       the host's presence bit in the filter.
+     - Low
+     - Kept, and the rule and its cost (one later ``INV``, answered
+       ``RspI``) are in the specification.
+     - ``test_gap_coherence.test_evict_beside_waiting_entry`` (both builds).
+   * - G4
+     - Victim recalls take tracker entries that ``QUOTA_MIN`` keeps for a
+       lane, so host 1 got 24 of its 32 while host 0 forced recalls.
+     - Medium
+     - Recalls, flip invalidations and flip probes come from a pool of
+       TRACKERS/16 entries outside every lane's minimum.
+     - ``test_gap_isolation.test_recalls_keep_quota_min`` (2H).
+   * - G5
+     - Every bias waiter resolve, probe and recall took lane 1's allocation
+       slot, so host 0's flips held host 1 or the accelerator near 0.71 a
+       cycle.
+     - Medium
+     - Internal entries take the slot only in a cycle without a lane 1
+       request, and a waiter verdict only after an idle lane 1 cycle, each
+       at the latest after 31 cycles of waiting.
+     - ``test_gap_lane_rate.test_lane1_rate_during_bias_walks`` (both builds).
+   * - G6
+     - More than four waiting snoop requests for one set of targets refuse
+       the engine's request port, so a silent host 1 holds up host 0's
+       snoops.
+     - High
+     - Each engine request queue holds a host's whole snoop cap.
+     - ``test_gap_isolation.test_silent_host_leaves_other_snoops`` (2H),
+       which also passed before the fix, because the top-level test could
+       not hold more than four requests for one set of targets waiting. The
+       case itself is not reached by any test.
+   * - G7
+     - The tracker's mirror of the per-host snoop cap leaves out the
+       engine's ``INV_SET`` slots, so a snoop can wait behind a set
+       invalidation.
+     - Medium
+     - The tracker keeps one slot per host for ``INV_SET``.
+     - Tracker checker assertion ``snoop_slot_left_for_setinv`` in every
+       top-level and tracker bench run.
+   * - G8
+     - A ``QUARANTINE`` value above the quarantine table's depth releases the
+       oldest quarantined tag early, and its late response is logged as an
+       unknown tag.
+     - Medium
+     - The register is clamped to the depth (32 per host in 2H, 64 in 1H) and
+       reads back clamped.
+     - ``test_gap_registers.test_quarantine_clamped_to_depth`` and
+       ``test_quarantine_late_response_after_clamp`` (both builds).
+   * - G9
+     - A table event counted in the same cycle as an ``EVENT_CLEAR`` write is
+       lost.
+     - Low
+     - The clear applies first and the event of that cycle is counted after
+       it.
+     - ``test_gap_registers.test_event_in_clear_cycle`` (both builds).
+   * - G10
+     - Set invalidations run one at a time, each waiting for a silent host's
+       timeout, so with six sets hit by uncorrectable errors the later reads
+       are answered after 5,210 and 6,232 cycles, past the response bound.
+     - Medium
+     - Not fixed.
+     - ``test_gap_set_invalidation.test_silent_set_invalidations_within_bound``
+       (2H), listed as a known issue.

@@ -1,254 +1,380 @@
-Formal checks of the request tracker
-====================================
+Formal checks
+=============
 
-The request tracker is checked with SymbiYosys at a small size. The harness
-``formal/tracker/ak_tracker_formal.sv`` instantiates ``ak_tracker`` with
-``TRACKERS = 4``, drives every input from free solver variables and feeds all
-ports into a reference model, ``ak_tracker_shadow``. The reference model keeps
-its own record of every entry (request fields, fill, memory commands and
-completions, atomic issue and done, response) and of the same-line allocation
-order. It looks only at the tracker ports, never inside the design, so it can
-follow any change to the tracker internals.
+We check the request tracker, the host egress, the snoop filter's pass
+decision and the memory write side with SymbiYosys. Each harness sits on the
+ports of one unit, drives every input from free solver variables and
+constrains them only by the rules of the unit's interfaces. It looks only at
+ports, never inside the design, so it survives changes to the unit's
+internals.
 
-The same reference model is bound into every ``ak_tracker`` for simulation by
-``ak_tracker_props``, which states each property as a concurrent assertion and
-each environment rule as an assumption (``formal/tracker/props.f``). The proof
-tools take only immediate assertions or a clocked assertion of one expression,
-so the harness asserts the flags the model computes.
+The proof tools take only immediate assertions or a clocked assertion of one
+expression, so each harness computes a flag per property and asserts it. The
+same properties are concurrent assertions in the unit's bound checker
+(``ak_tracker_chk``, ``ak_host_egress_chk``, ``ak_snoop_filter_chk``,
+``ak_mem_write_side_chk``), which runs in every simulation, except the
+tracker properties that need its reference model (see below).
 
-Size and environment
---------------------
+Request tracker
+---------------
+
+The harness ``formal/tracker/ak_tracker_formal.sv`` instantiates
+``ak_tracker`` with ``TRACKERS = 4`` and feeds all its ports into a reference
+model, ``ak_tracker_shadow``. The model keeps its own record of every entry
+(request fields, fill, memory commands and completions, atomic issue and done,
+snoop, landing, response) and of the same-line allocation order.
+
+The harness relies on these tracker ports and interfaces: ``alloc0`` and
+``alloc1`` (``ak_alloc_if``), ``filter`` (``ak_filter_if``), ``snoop``
+(``ak_snoop_if``), ``bias`` (``ak_bias_if``), ``bias_flip``
+(``ak_bias_flip_if``), ``rd_cmd0``, ``rd_cmd1``, ``wr_cmd0``, ``wr_cmd1``,
+``cpl0``, ``cpl1``, ``amo``, ``rsp0``, ``rsp1``, ``elog``, ``cfg`` and
+``idle``.
+
+What the harness leaves free and what it constrains:
 
 =======================  ==================================================
 Item                     Value in the proofs
 =======================  ==================================================
-Entries                  ``TRACKERS = 4`` (the smallest size the free list
-                         takes)
+Entries                  ``TRACKERS = 4``
 Lanes                    lane 0 from host 0, lane 1 from host 1
-Line addresses           two (0 and 4), one on each memory channel
-Tags                     four per host (2 bits)
+Line addresses           two (0 and 4), one on each memory channel and both
+                         on one page
+Tags                     four per host
 Operations               RD, WR and ATOMIC, each with or without poison
-Atomic fields            ADD, 64-bit, offset 0 (the tracker only copies them)
-Configuration            ``quota_max = 4`` on both lanes, ``internal_reserve = 0``
-Reset                    asserted in the first cycle, then held off
-Snoop filter             takes every pass at once and answers each one a
-                         cycle later with no holder, at most two a cycle
-Back-invalidate engine   always ready, never sends a snoop or a landing
-Bias unit                every page host-biased, no waiter list, no drain,
-                         probe or flip recall
+Configuration            ``quota_max = 4`` on both lanes, no internal reserve
+Snoop filter             free ``pass_ready`` per bank. A result comes for a
+                         pass taken in an earlier cycle, in any order, at
+                         most two a cycle and never two for one entry. Its
+                         status is done, full, locked or set error, its
+                         holders, exclusive holder, held way, set and way are
+                         free. A refused pass names no holder. The grant is
+                         ``GrantI``, as for every uncached operation.
+Back-invalidate engine   free ``req_ready``. A landing is offered only for a
+                         snoop that may land and has an exclusive target,
+                         once, and held until taken. Done comes for an
+                         outstanding snoop, after its landing, with ``dirty``
+                         set exactly when a line landed and free ``poison``
+                         and ``timed_out``.
+Bias unit                free lookup and cacheable ready, results, fill and
+                         lock releases and verdicts. The answer to a lookup
+                         is the result two cycles after it (decided in the
+                         next cycle, then held in the unit's answer
+                         register), and a verdict comes in the cycle after
+                         its resolve. While some request of the page waits
+                         in a list, the answer of a new lookup joins that
+                         list, as the bias unit keeps a page's waiters in one
+                         fill buffer or lock. Lane 1 joins the list of a
+                         lane 0 lookup of the same cycle that waits. A
+                         verdict links the head or leaves it in its own
+                         list. A drain request is held until taken.
+Memory and atomic unit   free ready. A completion comes once for a command
+                         taken in an earlier cycle. Atomic done comes in
+                         issue order, two or more cycles after issue.
+Responses and error log  free ready
 =======================  ==================================================
 
-The environment follows the interface contracts. Each rule is an assumption
-in the harness and an ``assume property`` in ``ak_tracker_props``.
+The harness never sends a WR_EVICT or EVICT, a victim recall (``PassVictim``)
+or a flip probe or recall. Those allocate internal entries that no port
+shows, so a port-level model cannot tell them from a lost entry. The unit
+testbench and the top-level tests cover them.
 
-* A lane holds ``valid`` and the request stable until ``ready``. Lane 0 sends
-  host 0 requests and lane 1 never does. ``has_data`` is set exactly for WR and
-  ``has_operand`` exactly for ATOMIC.
-* A request never reuses the tag of a live request of the same host.
-* A fill comes on the lane that allocated the entry, at least one cycle after
-  allocation, once, and only for WR and ATOMIC.
-* A read or write completion comes only for a command accepted on the same
-  channel in an earlier cycle, once. A read error always comes with poison.
-* Atomic done comes in issue order, at least two cycles after the issue, and
-  for a poisoned line with ``wrote = 0`` and ``poison = 1``.
-* Memory commands, atomic issue, responses and the error log see arbitrary
-  backpressure.
+Registers without a reset start at zero (``setundef -zero -init``), so the
+proofs do not show that the tracker never reads such a register before it is
+written. The Verilator build of the testbench starts every register from a
+random value.
 
-Registers without a reset start at zero in the proofs (``setundef -zero
--init``). This removes constant upper bits of entry numbers, tags and lines,
-which halves the model, but it also means the proofs do not show that the
-tracker never reads such a register before writing it. The Verilator build of
-the testbench, which starts every register from a random value, exercises that
-case.
-
-Properties
-----------
+Properties of the tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ============================  ====================================================
 Assertion                     Statement
 ============================  ====================================================
-``single_response``           A response handshake on ``rsp0``/``rsp1`` is for a
-                              live request that expects one (RD, WR, poisoned
-                              ATOMIC) and has had none. Tag, source, lane, kind,
-                              error code, state and DRS poison match the request.
-                              A RD responds only after its read data, a WR only
-                              after its write response.
+``single_response``           A response handshake is for a live request that
+                              expects one and has had none, after its snoop is
+                              done. Tag, source, lane, kind, error code, state
+                              and poison match the request. A RD responds once
+                              its read data or a landed line is in, with the
+                              poison of the line it returns.
 ``single_atomic_issue``       An atomic issue is for a filled, unpoisoned ATOMIC
-                              that was never issued, with its own tag, source,
-                              line, offset, operation and size. A forwarded issue
-                              has made no memory read, a normal one has its read
-                              data and carries its memory poison.
-``single_read``               A read command is for a RD or unpoisoned ATOMIC that
-                              has made no read and no atomic issue, on the channel
-                              of its line.
-``single_write``              A write command is for a filled WR (with its poison)
-                              or an ATOMIC whose done reported ``wrote``, and
-                              comes once.
-``same_line_issue_order``     When an entry issues a read, write or atomic, every
-                              older live entry of the line has already issued (or
-                              answered) or issues in the same cycle.
-``read_after_write``          A read never issues while an older entry of the line
-                              still has a write pending or unacknowledged. An
-                              ATOMIC counts as a writer until its done reports
-                              ``wrote = 0`` or its write response returns.
-``same_line_write_order``     A write never issues before the write of an older
-                              writer of the line.
-``same_line_atomic_order``    An atomic issue never passes an older unpoisoned
-                              ATOMIC of the line.
-``entry_free``                An allocation takes an entry number below
-                              ``TRACKERS`` that belongs to no live request, and
-                              the two lanes never take the same entry in one
-                              cycle.
+                              that was never issued and whose snoop is done,
+                              with its own fields and the poison of its line.
+``single_read``               A read is for a RD or unpoisoned ATOMIC that made
+                              no read, no atomic issue and took no landed line.
+``single_write``              A write is for a filled WR, an ATOMIC whose done
+                              reported ``wrote``, or an entry that holds a
+                              landed or timed-out line, once, with no snoop of
+                              the entry outstanding.
+``single_snoop``              A snoop is for a live entry with none outstanding,
+                              on its own line, with its exclusive targets among
+                              its targets, and lands a dirty line unless it is
+                              for a WR.
+``single_pass``               A filter pass is for an entry with no pass
+                              outstanding.
+``same_line_issue_order``     An entry issues only once every older live entry
+                              of its line has issued or answered.
+``read_after_write``          A read never passes an older pending write of its
+                              line, a landed or timed-out line included.
+``same_line_write_order``     A write never passes the write of an older writer.
+``same_line_atomic_order``    An atomic issue never passes an older ATOMIC.
+``no_write_while_held``       No memory write of a line goes out while a snoop
+                              of that line with an exclusive target is
+                              outstanding.
+``entry_free``                An allocation takes a free entry below
+                              ``TRACKERS``, never the same one on both lanes.
 ``idle_only_when_empty``      ``idle`` is never asserted while a request is live.
 ``drain_to_idle``             After ``DRAIN_BOUND`` consecutive fair cycles,
                               ``idle`` is asserted.
 ============================  ====================================================
 
-A request is live from its allocation until its last event: the response
-handshake for RD, WR and poisoned ATOMIC, atomic done with ``wrote = 0``, or
-the write response after a done with ``wrote = 1``. A cycle is fair when no
-lane is valid, every ready input is high, and every completion and fill that
-is owed arrives (one per channel and lane per cycle). Together, a single
-response, a live request that is never dropped while the tracker is busy and
-the drain to idle give exactly one response per request.
+A request is live from its allocation until its last event: its response, its
+atomic done and its memory write, whichever it owes. An entry with a landed or
+timed-out line owes a write. A cycle is fair when no lane is valid, every
+ready is high, every owed fill, completion and atomic done arrives, every
+owed filter result arrives with status done (two a cycle at most), an owed
+snoop done arrives, and the bias unit answers host bias and releases every
+list.
 
-Covers show that the proofs are not vacuous. Each must be reached:
+Together, a single response, a live entry that is never dropped while the
+tracker is busy and the drain to idle give exactly one response per request.
 
-=============================  ==================================================
-Cover                          Situation
-=============================  ==================================================
-``reach_full``                 all four entries live
-``reach_same_cycle_pair``      both lanes allocate the same line in one cycle
-``reach_forwarded_atomic``     an atomic issue with ``forward = 1``
-``reach_retire_at_compare``    a request hits the tail of its line in the cycle
-                               the tail retires (raised in the link stage cycle)
-``reach_retire_at_link``       the tail retires in the cycle after the hit, while
-                               the request is in the link stage
-``reach_drained``              work was done and the tracker drained to idle
-=============================  ==================================================
+In simulation, ``ak_tracker_chk`` asserts ``single_snoop_per_entry``,
+``snoop_done_once`` and ``no_write_while_held`` on the ports. The other
+tracker properties need the reference model, which ``formal/tracker/props.f``
+binds into every ``ak_tracker``. That file list is not in the test jobs, so
+those properties do not run in the top-level tests.
 
-The two retire covers are the case where the line CAM must recheck the tail
-against retirement. Both traces were read: the link stage finds the tail gone
-(``cam_alive = 0``) and makes the new request the head of its line.
+Host egress
+-----------
+
+The harness ``formal/egress/ak_egress_formal.sv`` instantiates
+``ak_host_egress``. Its tracker, error, atomic and snoop inputs are free and
+hold each message stable until it is taken. Line data comes exactly one cycle
+after an accepted read. Ready and credit returns on NDR, DRS and BISnp are
+free, with no more credits returned than the counters hold. A free tag, held
+constant, is watched.
+
+=====================  =========================================================
+Assertion              Statement
+=====================  =========================================================
+``ndr_sent_once``      An NDR leaves only while an NDR message taken in an
+                       earlier cycle is still held (tracker Cmp or Err, or an
+                       error response).
+``drs_sent_once``      The same for DRS (tracker DRS or atomic old value).
+``ndr_tag_sent_once``  An NDR with the watched tag leaves only while a message
+                       with that tag is held.
+``drs_tag_sent_once``  The same for DRS.
+``ndr_progress``       A held NDR message leaves within four cycles while the
+                       link is ready and has a credit.
+``drs_progress``       The same for DRS.
+=====================  =========================================================
+
+The first four show that nothing is duplicated or made up between the
+tracker and the link, the last two that nothing taken is lost.
+``ak_host_egress_chk`` asserts the per-channel and progress properties in
+simulation. The watched-tag properties need a free constant and are in the
+proof only.
+
+Snoop filter
+------------
+
+The filter state of one set is ways of a tag, a presence vector and an
+exclusive flag, and every pass of a set reads it and writes back the decision
+of ``ak_filter_decide`` before the next pass of the set reads it (the set
+hazard check of the pass pipeline). The harness
+``formal/filter/ak_filter_excl_formal.sv`` takes the decision module at
+``FILTER_SETS = 64``, the smallest size the tests use, with a free set and a
+free pass. It assumes that the set is sound (no line in two ways, and an
+exclusive way with exactly one holder) and asserts:
+
+=============================  ================================================
+Assertion                      Statement
+=============================  ================================================
+``one_exclusive_holder``       After the pass, every exclusive way of the set
+                               has exactly one holder.
+``allocate_only_new_line``     An allocation never finds its line already in
+                               the set. Tags are written only by allocations,
+                               so no line comes to sit in two ways.
+``exclusive_snoop_single``     The pass names at most one exclusive target.
+``exclusive_snoop_targeted``   The exclusive target is among the snooped hosts.
+``exclusive_grant_alone``      A GrantE snoops every other holder of the line.
+=============================  ================================================
+
+This is the induction step of "at most one exclusive holder per line" for
+every pass. The base case is the cleared filter after reset. Set invalidation
+clears a whole set and is not part of this proof, and neither is the set
+hazard check that keeps two passes of a set from overlapping. The proof was
+shown to fail on a copy of the decision module in which a shared read leaves
+the way exclusive. ``ak_snoop_filter_chk`` asserts the two result
+properties in simulation.
+
+Memory write side
+-----------------
+
+``formal/mem/ak_mem_ahead_formal.sv`` instantiates ``ak_mem_write_side`` with
+every input free, line buffer data one cycle after the read, and counts AW
+handshakes less W handshakes at the ports. Every burst is one beat, so this
+is the count that the design keeps in ``aw_ahead_q``. ``aw_ahead_bounded``
+proves that it never passes ten and that no W leaves before its AW. It is
+one assertion, because ``abc pdr`` shares its time between outputs by the
+clock and did not converge with two on a loaded machine.
+``ak_mem_write_side_chk`` asserts the same bound in simulation. Mutant
+m05 narrows that counter to 7 bits, which differ from the design only from
+128, so this proof stands in place of its waiver.
 
 Results
 -------
 
-All tasks below ran in one ``make formal`` call on a shared machine, on the tracker with its coherence and bias logic. The
-bounded tasks use ``abc bmc3`` after ``scorr`` and ``dc2`` have reduced the
-model, the cover task uses ``smtbmc`` with Yices.
+The tracker tasks below were run with ``sby`` after the move of the bias
+answer to its register, all six at once on 8 cores with little other load
+(load average 6 to 8, mostly these runs). Their times are in the Time
+column. For the egress, filter and write side tasks that column holds the
+times of an earlier run on a machine with a load of 30 to 35. Then every
+task that ``make formal`` runs was run through it, with ``JOBS=4`` and
+``TASK_LIMIT=1200``, while another tree's tests and ``paths`` task shared
+the machine (load average 8 to 10). Those times are in the last column, and
+the Result column is that of this run for every task but ``paths``. The
+bounded tracker and egress tasks use ``abc bmc3`` after ``scorr`` and ``dc2``
+have reduced the model, the filter task ``smtbmc`` with Bitwuzla, the write
+side ``abc pdr`` and the covers ``smtbmc`` with Yices.
 
-=========  ======================================  =======  =========  ======  ========
-Task       Assertions                              Kind     Depth      Result  Run time
-=========  ======================================  =======  =========  ======  ========
-response   ``single_response`` (both lanes),       bounded  11         pass    60 s
-           ``single_atomic_issue``,
-           ``single_read`` and ``single_write``
-           (both channels)
-order      ``same_line_issue_order``,              bounded  11         pass    50 s
-           ``read_after_write``,
-           ``same_line_write_order``,
-           ``same_line_atomic_order``
-entries    ``entry_free`` (both lanes),            bounded  11         pass    57 s
-           ``idle_only_when_empty``
-drain      ``drain_to_idle`` with                  bounded  44         pass    195 s
-           ``DRAIN_START = 2``,
-           ``DRAIN_BOUND = 40``
-cover      all six covers                          cover    36         pass    370 s
-=========  ======================================  =======  =========  ======  ========
+=====================  ==============================  ==========  ==========  ========  ============
+Task                   Assertions                      Kind        Result      Time      make formal
+=====================  ==============================  ==========  ==========  ========  ============
+tracker ``response``   single response, atomic issue,  depth 11    pass        186 s     108 s
+                       read, write, snoop, pass
+tracker ``order``      the four order properties,      depth 11    pass        172 s     95 s
+                       ``no_write_while_held``
+tracker ``entries``    ``entry_free``,                 depth 11    pass        164 s     89 s
+                       ``idle_only_when_empty``
+tracker ``drain``      ``drain_to_idle``               depth 44    pass        394 s     604 s
+tracker ``cover``      the six covers of the earlier   cover 36    pass        191 s     131 s
+                       harness
+tracker ``paths``      ``reach_bias_link``,            cover 16    no result   stopped   not run
+                       ``reach_dirty_write``                       after 15    at 913 s
+                                                                   minutes
+egress                 the six egress properties       depth 12    pass        197 s     9 s
+filter ``exclusive``   the five filter properties      one pass    pass        31 s      2 s
+mem ``ahead``          ``aw_ahead_bounded``            unbounded   time-out    683 s     stopped
+                                                                                         at 1,200 s
+=====================  ==============================  ==========  ==========  ========  ============
 
-No assertion failed on the tracker RTL, so no counterexample was found.
+In that ``make formal`` run the write side task ran out of its 1,200 s and
+failed, so the run ended with 7 passed and 1 failed. Its harness and the
+write side did not change, and the same task passed in 67 s in a
+``make formal`` run of another checkout of the same commit that morning. ``abc pdr`` takes
+very different times from run to run and under load, so this task can also
+time out at the limit of CI. It was not moved out of the CI list.
 
-Every bounded run starts from reset. Depth counts cycles including the reset
-cycle, and requests can be allocated from cycle 2 on. A bounded pass means
-that no trace of that length violates the assertions, and nothing beyond that
-depth. The cover steps show what fits: a same-line pair in cycle 2, all four
-entries live in cycle 4, the two retire cases in cycles 6 and 7, and the first
-forwarded atomic issue only in cycle 12.
+The merged design, with the registered tracker flags and the per-host
+merge places as well, was then run through ``make formal JOBS=8`` on an idle
+machine. Every task passed: filter 3 s, egress 12 s, tracker ``entries``
+135 s, ``order`` 148 s, ``response`` 155 s, ``cover`` 170 s, write side
+155 s and tracker ``drain`` 640 s. The limit of a task is now 1,800 s.
 
-The drain task leaves the environment free for the first ``DRAIN_START = 2``
-cycles after reset and fair from then on, so it covers the requests allocated
-in cycle 2 (up to two, one per lane) with any operation, line and poison, and
-any completion values. Three other settings were run and are not part of the
-task:
+Every bounded run starts from reset, and depth counts cycles including the
+reset cycle. A bounded pass means that no trace of that length violates the
+assertions, and nothing beyond that depth. The filter task is complete for
+one pass, because the decision has no state. The write side's bound holds
+for every reachable state.
 
-* ``DRAIN_START = 10`` with ``DRAIN_BOUND = 24`` failed. The trace shows no
-  deadlock, only a chain of three requests on one line whose last atomic was
-  still writing.
-* ``DRAIN_START = 3`` (up to four requests) with ``DRAIN_BOUND = 40`` failed
-  the same way. Four requests on one line (WR, RD, ATOMIC, WR) retired in
-  cycles 12, 20, 36 and 44.
-* ``DRAIN_START = 3`` with ``DRAIN_BOUND = 50``, and ``DRAIN_START = 4`` or
-  ``6`` with ``DRAIN_BOUND = 60``, were stopped after 8 to 15 minutes without
-  a result.
+Before the bias rule on waiting pages was added, the order task failed in
+cycle 8. Lane 0 allocated a WR and lane 1 a RD of the same line in one cycle.
+The bias unit answered the WR with ``BiasLocked`` and the RD with
+``BiasDevice``, so the RD was linked at once, became the head of its line and
+read memory while the older WR still waited in the lock list. The tracker
+links a waiter only when its verdict comes, so it keeps same-line order only
+while the bias unit puts every later lookup of a page that has waiters into
+the same list. The interface notes of ``ak_bias_if`` do not state that rule.
+The harness now assumes it, and the bias unit testbench is the place to check
+it.
 
-Unbounded proofs were tried with ``abc pdr``, on all safety assertions
-together and on the order and entry groups alone (also with at most two
-requests in flight). None of them converged in runs of 5 to 12 minutes, so
-they are not part of the run. k-induction was not tried,
-because the linked ready queues and the free list would need many helper
-invariants.
+When the bias answer moved into the unit's answer register, the order task
+failed in step 9 with ``same_line_issue_order`` and ``read_after_write``. The
+harness still applied the rule above to the result one cycle after a lookup,
+while the tracker takes it two cycles after. In the trace, lane 0 allocated
+an ATOMIC (entry 0) and lane 1 an ATOMIC (entry 1) of line 4 in step 2, and
+lane 0 an ATOMIC of line 0 (entry 2) in step 3. In step 4 the link stage held
+entries 0 and 1 with the answers of step 2: ``BiasMiss`` on fill buffer 4 for
+entry 0, which waited, and ``BiasDevice`` for entry 1, which was linked at once
+as the head of line 4. The harness checked these results against the lookup
+of step 3 (lane 0 only), so lane 1's answer was left free. The bias unit
+never gives it: lane 1's decision sees lane 0's take of the buffer in the same
+cycle and joins it. Buffer 4 was released in step 5 and its verdict,
+``BiasHost``, came in step 6, so entry 0 took lane 1's slot and was linked in
+step 8, behind entry 1. In step 9 entry 1 sent its read while the older
+ATOMIC of its line had not issued. The harness now applies the rule to the
+result two cycles after the lookup, and the order task passes. As a negative
+check, a copy of the RTL in which the tracker takes the answer one cycle after
+the lookup (``stage_lookup_q`` loaded from ``lookup_valid``) fails the order
+task in step 9 with the same two assertions.
 
-Negative checks
----------------
+The harness does not assume that a fill buffer or lock also catches the
+lookups decided in the cycle after its last waiter left (see Answer register
+in the bias notes). Leaving those answers free only adds behaviour, and the
+order task passes without it at depth 11.
 
-Each assertion was shown to fail on a copy of the RTL with one line changed,
-with the other assertions of the harness removed. The copies live in the build
-folder only.
+Unbounded proofs of the order and response properties were not run on this
+harness. On the earlier, simpler harness ``abc pdr`` did not converge in runs
+of 5 to 12 minutes, and k-induction would need helper invariants over the
+linked ready queues and the free list. The egress properties were tried with
+``abc pdr``, which proved two of the six and had not converged after six
+minutes, so the egress task is bounded.
 
-============================  ====  ==============================================
-Assertion                     Step  Change
-============================  ====  ==============================================
-``single_response``           7     response register stays valid after its
-                                    handshake
-``single_atomic_issue``       10    atomic issue carries the inverted tag
-``single_read``               7     read command register stays valid after its
-                                    handshake
-``single_write``              7     write command register stays valid after its
-                                    handshake
-``same_line_issue_order``     8     line CAM makes every new request a head
-``read_after_write``          8     the same CAM change
-``same_line_write_order``     8     the same CAM change
-``same_line_atomic_order``    12    the same CAM change (run to depth 14)
-``entry_free``                3     free list reset load repeats the two offered
-                                    entries
-``idle_only_when_empty``      3     ``idle`` asserted with one entry still valid
-``drain_to_idle``             43    the retire queue port never retires
-============================  ====  ==============================================
+The drain bound ``DRAIN_BOUND = 40`` with ``DRAIN_START = 2`` was set for the
+earlier harness, whose filter never asked for a snoop. The drain task passes
+with it on this harness, with snoops, landings and dirty writes, at depth 44.
 
-The atomic order mutation fails only in cycle 12, beyond the depth of the
-order task, so the task as run would not catch it. The other mutations fail
-within the depth of their task.
+In the ``cover`` task every cover was reached: ``reach_same_cycle_pair`` in
+step 2, ``reach_full`` in step 4, ``reach_retire_at_link`` in step 9,
+``reach_retire_at_compare`` in step 10, ``reach_forwarded_atomic`` in step 15
+and ``reach_drained`` in step 27.
 
-What is not proved
-------------------
+The ``paths`` cover is not run by ``make formal`` and so not in CI: it had
+no result after 15 minutes, the time that ``TASK_LIMIT`` gives a task in CI,
+and a task without a result fails the run. Its tasks line in
+``formal/tracker/ak_tracker.sby`` has no ``default`` tag, and
+``formal/run.sh`` runs only the tasks tagged ``default`` of a file that tags
+any. Run it by hand with ``sby -f ak_tracker.sby paths`` in
+``formal/tracker``. Its last result, on this harness: ``reach_bias_link`` was
+reached in step 6, so a bias waiter is linked by its verdict within the depth
+of the proofs. The search for ``reach_dirty_write`` (a RD writes a landed
+dirty line back) was stopped after 15 minutes in step 14 of 15, unreached. An
+earlier run was stopped after 60 minutes in step 12. So it is not shown that
+the bounded tasks, at depth 11, reach a landing followed by its write.
 
-* Any property beyond the stated depth, and any size other than four
-  entries, two lines and four tags per host. At depth 11 no forwarded atomic
-  issue is reached.
-* Drain with more than the two requests of cycle 2. A request that hits a tail
-  retiring in the same cycle arises only later, so a lost wake-up in that case
-  would escape the drain task.
-* Timing of the forwarded atomic successor (two cycles after its
-  predecessor), the error log, event pulses and ``init_done``. The bound
-  checker ``ak_tracker_chk`` and the unit testbench cover these.
-* Registers without a reset read before they are written (see above).
-* Snoops, dirty landings, writebacks, victim recalls, the bias waiter lists,
-  drains and flip entries. The stand-ins above never start them, so the
-  proofs cover the tracker's request path with its filter pass only. The
-  unit testbench and the top-level tests cover the rest.
+Each tracker assertion of the earlier harness was shown to fail on a copy of
+the RTL with one line changed. Those negative checks were not repeated on
+this harness, apart from the answer timing above. For
+``no_write_while_held`` a copy of the RTL was run in which a WR with snoop
+targets is queued for its memory write at its pass result instead of waiting
+for the snoop done. The order task failed on it in step 8, with
+``no_write_while_held_channel0``. No negative check was run for
+``single_snoop`` or ``single_pass``.
+
+What the proofs leave out:
+
+* Any property beyond its depth, and any size other than four entries, two
+  lines and four tags per host.
+* WR_EVICT, EVICT, victim recalls and flip probes and recalls (see above).
+* Set invalidation and the set hazard check of the filter.
+* Registers without a reset read before they are written.
+* The tracker properties that need the reference model do not run in the
+  top-level tests (see above).
+* The ``reach_dirty_write`` cover (see above).
+
+With one task a core, a CI run takes as long as its longest task, here the
+drain task or the write side task. ``TASK_LIMIT`` stops any task at 15 minutes, and such a task
+counts as failed.
 
 Running
 -------
 
 ``make formal`` calls ``formal/run.sh``, which runs every task of every
-``.sby`` file under ``formal/`` with the build folder ``$BUILD_DIR`` (default
-``build/formal``). It prints one line per task with its result and run time,
-and exits 1 if any task fails, errors or ends without a result. A failing
-bounded task leaves its trace in ``<task>/engine_0/trace.vcd`` under the build
-folder.
-
-In simulation, ``formal/tracker/props.f`` adds the reference model and its
-bind. Its drain assertion uses ``DRAIN_BOUND = 12 * TRACKERS + 16`` by
-default. That value is not proved at full size, and a testbench with random
-memory latency rarely produces the long fair stretch the assertion counts.
+``.sby`` file under ``formal/`` (only the tasks tagged ``default`` of a file
+that tags any), up to ``JOBS`` at a time, in the build folder
+``$BUILD_DIR`` (default ``build/formal``). Each task has a time limit of
+``TASK_LIMIT`` seconds (default 1,800). The script prints one line per task
+with its result and run time, and exits 1 if any task fails, errors, times
+out or ends without a result. A failing bounded task leaves its trace in
+``<task>/engine_0/trace.vcd`` under the build folder.

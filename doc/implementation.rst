@@ -50,48 +50,236 @@ estimate of the laid-out slack, which is shown beside them.
 Results
 -------
 
-Measured by ``make synth`` on the RTL as it stands. Each build writes ``summary.txt`` with the
-worst 10 endpoints, the RAM macros and the wrapper check into ``build/synth/<build>/``.
+Measured by ``make synth`` (one build at a time, ``SYNTH_THREADS=4``). Each build writes
+``summary.txt`` into ``build/synth/<build>/`` with the figures, the RAM macros, the wrapper check
+and every failing endpoint group. A group holds the endpoints whose names differ only in their
+indices, and the summary gives its count, its worst slack and the cells on its worst path.
 
 The runs hold the whole design as the builds list it today: host ingress and egress, the tracker
 with its coherence and bias logic, the snoop filter (4,096 sets of 16 ways in 8 banks of SRAM
 macros), the back-invalidate engine, the bias unit, the memory channels, the line and operand
 buffers, the atomic unit, the register block and, in 1H, the accelerator port.
 
-=====================  ============  ============
-Figure                 ak_dcoh_1h    ak_dcoh_2h
-=====================  ============  ============
-Cells                  1,255,384     1,162,910
-Registers              203,543       174,571
-Area (um2)             304,082       290,244
-Macro area (um2)       131,956       131,760
-RAM macros             139           158
-Worst slack (ps)       -344.4        -364.4
-Total negative (ps)    -934,369      -404,060
-Estimated slack (ps)   -185          -154
-Worst reset path (ps)  +22.9         +375.4
-=====================  ============  ============
+The first round was run early on the tracker's allocation rework and the registered merge
+decisions. Its failing list was then worked through, and the second round holds every change
+under Tracker rework below. Round 0 is the RTL before this work, synthesized the same way. The
+first 1H round ran on RTL that already had the registered merges, routes and verdicts but still
+formed the allocation flags from the next counts and had no queue link stage.
 
-The worst path of 1H runs from the bias cache's registered set through the cache answer, the
-tracker's link decision and its pass bypass into the tracker's pass registers (75 logic levels).
-In 2H the worst runs from the tracker's released entries into the allocation limit flags, which
-now also keep the entries of ``QUOTA_MIN`` (50 levels), and the bias cache path follows at
--317.2 ps. The bias unit's notes give the cache answer in the link stage as a known limit of the
-design. The run before this one, with the hot-page detector still in one stage, gave -276.1 ps
-(1H) and -493.0 ps (2H), both in that detector. The later move of the engine's response and timeout logic into a module of its own (no change of
-logic) has not been synthesized. The summary lists only the worst 10 endpoints, so
-the table under Remaining paths comes from the runs before the bias unit and the accelerator port
-were wired in.
+=====================  ============  ============  ============  ============  ============
+Figure                 2H round 0    2H round 1    2H round 2    1H round 1    1H round 2
+=====================  ============  ============  ============  ============  ============
+Cells                  1,160,101     1,173,638     1,167,712     1,261,125     1,255,472
+Registers              174,571       174,644       175,123       203,436       203,832
+Area (um2)             290,115       290,969       290,262       304,240       303,813
+Macro area (um2)       131,760       131,760       131,760       131,956       131,956
+RAM macros             158           158           158           139           139
+Worst slack (ps)       -426.6        -510.1        -242.8        -167.6        -266.3
+Total negative (ps)    -967,557      -1,072,760    -226,096      -5,595        -344,184
+Failing endpoints      6,934         9,037         3,788         285           2,932
+Failing groups         31            46            33            10            30
+Estimated slack (ps)   -326          -366          -186          +61           -109
+Clock in reach         yes           yes           yes           yes           yes
+Worst reset path (ps)  +610.4        +472.2        +718.0        -104.8        -154.8
+=====================  ============  ============  ============  ============  ============
 
-Before the bias unit and the accelerator port, the RAM macros of the 1H build were 32
-``fakeram7_256x256`` (snoop filter, 4 per bank), 16 ``fakeram7_64x256`` (line buffer), 8
-``fakeregfile_128x64`` (operand buffer), 26 ``fakeregfile_32x46`` (RwD input FIFO and writeback
-FIFO, 13 each) and 9 ``fakeregfile_64x64`` (BIRsp input FIFO), and the 2H build had the same plus
-the second host's input FIFOs. The bias cache adds 32 ``fakeregfile_128x64`` in both builds, and
-the accelerator port 16 more in 1H.
+In round 0 the worst 2H path ran from the tracker's registered retirements through the 256-way
+pool read into the allocation limit flags (49 cells), and the writeback merge flags followed with
+2,650 endpoints. Round 1 took both off the list. Its worst paths start at the bias cache's
+registered set and run through the cache answer and the link decision into the pass registers
+(80 cells), the bias unit's fill and lock state, the waiter lists and the chain links. That path is
+being moved out of the link cycle in the bias unit's own work and was left alone here. The same
+round showed the coherence flags from the device queue through the route queue (line poison,
+dirty, stale and merge flags), the queue links, and the allocation flags from the ingress handshake,
+which round 2 took apart.
+
+The 2H build after its second round. The cells column counts the cells on the group's worst
+path, launching register included:
+
+===============================================================  =========  ==========  ======
+Endpoint group                                                   Endpoints  Worst (ps)  Cells
+===============================================================  =========  ==========  ======
+``u_snoop.g_host.u_issue.stage_host_line_q``                            64      -242.8      42
+``u_tracker.u_pass.pass_q``                                            391      -235.7      74
+``u_bias.resolve_cacheable_q``                                           1      -235.6      33
+``u_bias.resolve_page_q``                                               26      -185.9      32
+``u_tracker.u_output.u_queues.head_q``                                  16      -162.1      39
+``u_tracker.u_intake.u_bias.u_lists.pending_req_q``                     11      -154.7      31
+``u_tracker.u_pass.pass_valid_q``                                        7      -143.4      69
+``u_tracker.u_writeback.room_q``                                         2      -138.1      35
+``u_tracker.u_writeback.credit_q``                                       4      -128.5      35
+``u_tracker.u_coh_queues.head_q``                                       26      -124.4      45
+``u_bias.u_fill.count_q``                                               13      -123.5      66
+``u_lanes.u_egress0.u_snoop.drs_ahead_q``                                4      -111.7      36
+``u_tracker.u_entries.next``                                           806      -108.2      66
+``u_bias.u_fill.count_q``                                               25      -106.7      67
+``u_tracker.u_intake.u_bias.u_lists.next_q``                         2,047       -95.4      70
+``u_tracker.u_sched.coh_push_valid``                                     1       -91.9      69
+``u_tracker.u_intake.u_cam.match_q``                                    73       -90.7      34
+``u_tracker.u_entries.head``                                            34       -87.3      64
+``u_tracker.u_entries.tail``                                            17       -73.9      60
+``u_tracker.u_output.u_queues.count_q``                                  3       -66.6      46
+``u_lanes.u_ingress0.u_lane.routed_q``                                   4       -66.0      34
+``u_lanes.g_host1.u_ingress1.u_fill.u_queue.g_head_reg.head_q``         70       -64.7      35
+``u_tracker.u_intake.u_cam.member_q``                                   20       -55.8      33
+``u_tracker.u_writeback.g_route_queue.u_fifo.ring_count_q``              4       -39.7      34
+``u_lanes.u_ingress0.u_lane.slot_q``                                    32       -35.7      33
+``u_bias.u_fill.written_q``                                              1       -35.5      58
+``u_tracker.u_intake.u_bias.u_lists.head_q``                            46       -28.2      69
+``u_lanes.g_host1.u_ingress1.u_lane.routed_q``                           3       -22.1      34
+``u_lanes.g_host1.u_ingress1.u_lane.slot_q``                            32       -16.9      33
+``u_tracker.u_entries.next_valid``                                       1       -11.9      64
+``u_lanes.u_egress0.u_drs.held_q``                                       1       -10.9      33
+``u_lanes.g_host1.u_egress1.u_snoop.drs_ahead_q``                        1        -6.5      36
+``u_bias.u_fill.mask_q``                                                 2        -4.3      60
+===============================================================  =========  ==========  ======
+
+None of the tracker's allocation, merge, route or verdict flags fails any more. The worst 2H path
+is now the snoop issue stage, from the filter's lock state into the stage register (42 cells).
+The bias cache path into the pass registers follows at -235.7 ps. The bias unit's resolve registers
+fail from the waiter lists' pending list. Of the tracker's own paths, the resource queue heads
+and counts still fail from the snoop engine's response stage through the output handshakes
+(-162.1 ps), and the coherence queue heads from the queue counts through the pass pick
+(-124.4 ps). The writeback route queue still reads the target's flags and this cycle's merge
+verdicts before its pop, so the route queue's room and credit and the ingress lane slot fail from
+the route queue's count (-138.1 ps and -35.7 ps).
+
+The 1H build after its second round:
+
+===========================================================  =========  ==========  ======
+Endpoint group                                               Endpoints  Worst (ps)  Cells
+===========================================================  =========  ==========  ======
+``u_tracker.u_pass.snoop_q``                                        35      -266.3      39
+``u_tracker.u_pass.pass_q``                                        384      -261.8      73
+``u_tracker.u_pass.pass_valid_q``                                    8      -185.7      72
+``u_lanes.g_accel.u_accel.read_lines_q``                             4      -185.1      39
+``u_tracker.u_intake.u_bias.u_lists.next_q``                     2,048      -159.3      65
+``u_tracker.u_output.u_queues.head_q``                              14      -133.3      47
+``u_tracker.u_intake.u_bias.u_lists.head_q``                        96      -127.4      63
+``u_bias.u_lock.page_q``                                            67      -108.9      58
+``u_tracker.u_sched.coh_push_valid``                                 1       -98.2      69
+``u_tracker.u_intake.u_bias.u_lists.count_q``                       48       -93.2      64
+``u_bias.u_fill.count_q``                                           14       -91.5      66
+``u_lanes.g_accel.u_accel.u_intake.land_burst_q``                    8       -84.5      44
+``u_bias.resolve_cacheable_q``                                       1       -82.8      38
+``u_lanes.g_accel.u_accel.u_write_order.has_next_q``                11       -80.5      35
+``u_bias.u_lock.state_q``                                            2       -76.2      59
+``u_tracker.u_entries.head``                                         5       -75.5      54
+``u_bias.u_fill.count_q``                                            3       -66.3      66
+``u_tracker.u_output.u_queues.count_q``                              2       -66.0      49
+``u_tracker.u_coh_queues.head_q``                                    8       -59.0      43
+``u_lanes.g_accel.u_accel.u_lane.u_fill.g_head_reg.head_q``         72       -55.6      44
+``u_bias.u_lock.count_q``                                            4       -49.8      63
+``u_tracker.u_entries.next``                                        64       -32.0      57
+``u_bias.u_fill.mask_q``                                            22       -16.4      60
+``u_bias.u_fill.state_q``                                            1       -15.6      58
+``u_bias.u_fill.written_q``                                          1       -15.6      57
+``u_lanes.u_egress0.u_snoop.drs_ahead_q``                            4       -15.2      39
+``u_lanes.g_accel.u_accel.u_intake.land_slot_q``                     2       -11.3      47
+``u_tracker.u_entries.tail``                                         1       -10.1      57
+``u_bias.u_fill.stale_q``                                            1        -8.5      55
+``u_tracker.u_entries.next_valid``                                   1        -4.9      55
+===========================================================  =========  ==========  ======
+
+The worst 1H path now runs from the coherence queue counts through the pass pick into the
+tracker's snoop registers (39 cells), beside the bias cache path into the pass registers. The
+queue heads and counts fail as in 2H. The accelerator port's read split fails from the AR address
+port. After its first round, on the earlier RTL, the 1H build had these groups:
+
+===================================================  =========  ==========  ======
+Endpoint group                                       Endpoints  Worst (ps)  Cells
+===================================================  =========  ==========  ======
+``u_lanes.g_accel.u_accel.read_lines_q``                     4      -167.6      38
+``u_lanes.g_accel.u_accel.u_read_order.has_next_q``         22       -73.4      38
+``u_tracker.u_pass.pass_q``                                102       -71.2      42
+``u_tracker.u_output.u_queues.count_q``                      4       -60.7      48
+``u_tracker.u_intake.u_bias.u_lists.next_q``               129       -53.8      63
+``u_lanes.g_accel.u_accel.u_intake.land_burst_q``            6       -25.5      43
+``u_tracker.u_pass.pass_q``                                  5       -25.4      40
+``u_lanes.g_accel.u_accel.u_read_order.next_q``              8       -20.6      35
+``u_lanes.u_egress0.u_snoop.drs_ahead_q``                    4       -10.6      36
+``u_tracker.u_intake.u_bias.u_lists.head_q``                 1        -7.9      62
+===================================================  =========  ==========  ======
+
+The bias cache path into the pass registers missed by at most 71.2 ps in that round and by
+261.8 ps in the second, with no change to its RTL and the clock in reach in both (see Repeatable
+figures).
+The reset net is still unbuffered and misses by 154.8 ps into the coherence queue heads. That net
+is buffered only in placement.
+
+Repeatable figures
+------------------
+
+Synthesis builds every path for the clock as long as the clock looks in reach. Once its estimate
+of the laid-out design misses the clock by more than 15% of the period, it stops aiming at the
+clock and aims at the period it can reach instead. Every other path is then built only as fast as
+that period needs, so it may miss by as much as the worst path does. A change on the worst path
+thus moves the slack of paths that the change does not touch, by hundreds of picoseconds. We
+reproduced this on a small block with a multiplier beside an untouched 32-bit adder: the adder
+met the clock by 45 ps while the clock was in reach, and missed it by 117 ps and 245 ps as the
+multiplier was widened beyond reach. We take this to be the cause of the moves of up to 370 ps
+between earlier full runs. Their logs were not kept, so whether the clock was out of reach in them
+could not be checked. Any change of the RTL also redraws the order in which cells are chosen,
+which moves every path by a few percent of the period.
+
+A second cause acts while the clock is in reach. Synthesis builds for its own estimate of the laid-out
+design, with wires, clock tree and port buffers, while the slacks here are timed with an ideal
+clock and wires by fan-out alone. The two timings differ path by path, and by a different amount
+in each run. The first 1H round met the clock by the estimate (+61 ps), so synthesis traded the
+spare time for area, and its worst slack here was -167.6 ps. The second round missed by the
+estimate (-109 ps), and the bias cache path into the pass registers, untouched, went from a miss
+of at most 71.2 ps to one of 261.8 ps. The estimated slack is therefore given beside
+every worst slack, and only a change that moves both is taken as real.
+
+The same RTL with the same settings gives the same netlist and figures at any thread count, as the
+synthesis tool states. A second ``make synth`` of 2H on the RTL of round 2, with four threads as
+before, gave the same summary figure for figure. Other thread counts were not tried. Each ``summary.txt`` now says
+whether the clock was in reach. Figures of paths other than the worst compare between two runs
+only where both runs had the clock in reach. Every run above had it in reach. The 2H estimates
+missed by 13.1%, 14.6% and 7.5% of the period, so in the first two rounds a little more on the
+worst path would have relaxed every figure. The 1H estimates met the clock and missed it by 4.4%.
+
+Tracker rework
+--------------
+
+The rounds above took these paths apart. No rate fell (see Rates below).
+
+- Allocation flags. A retirement reaches the lane, writeback and internal counts in two register
+  stages: the retire ports are registered, then the pools of the retired entries are read and
+  counted. Every limit flag is a register. Its compares are made on the counts of the registers
+  for each number of allocations that a cycle can bring, and the allocations of the cycle only
+  pick one result. The limits therefore see a retirement three cycles late, one cycle later than
+  before, and the interface specification gives that rule.
+- Merge decisions. A writeback's merge into a waiting entry comes from a select over every entry
+  in the link stage, and used to write the target's flags in the same cycle. The decision is now
+  registered and written one cycle later. Until then it is forwarded to the readers of the merge
+  flags, so no merge, verdict or step waits longer than before.
+- Writeback routes and merge verdicts. A route leaves its queue after reads of the target's flags
+  over every entry, and a merge verdict reads the merge flags of its target. Both are registered
+  before the per-entry writes of the dirty, poison, stale and merge flags, and forwarded to the
+  outputs meanwhile. The route to ingress is unchanged.
+- Writer fills. The fill of a merged writer finds its target through a select over every entry,
+  and the target counts its merged writers, one for each merge place. The fill is registered
+  before that count is written, so the answer that a target's merges are done comes one cycle
+  later than before. The synthesis rounds above ran on RTL without the second merge place and
+  this stage.
+- Queue links. The link writes of the tracker's resource and coherence queues are registered and
+  written into the link array one cycle later. A head that advances meanwhile takes its link from
+  the stage, so pops and pushes keep their rate.
+
+Rates
+-----
+
+Measured with seed 1 on the reworked RTL (``make test``): the 1H mix at 0.998 messages per cycle,
+the 2H mix at 0.983 and 0.985 per port, random-line atomics at 0.998 accepted and 0.987 completed
+per cycle, accelerator reads and writes at 1.000 line requests per cycle, and the atomic on a held
+line within 234 cycles (1H) and 238 cycles (2H) against the limit of 240.
+
+Earlier timing work
+-------------------
 
 Request path
-------------
+~~~~~~~~~~~~
 
 The request path was timed before the snoop filter and the engine were wired in. Two rounds of RTL
 changes were made against its failing paths. The first registered the tag release and fill queue
@@ -107,8 +295,8 @@ two sums of each chunk back into one carry chain. The last run of the request pa
 -95.3 ps (1H) and -125.6 ps (2H), in the APB read decode of the register block. The next step in
 the atomic unit is to register the chunk sums and make the carry select in the merge stage.
 
-Timing work on the full design
-------------------------------
+First full runs
+~~~~~~~~~~~~~~~
 
 The first full run, on the RTL before the changes below, gave -194.8 ps (1H) and -248.7 ps (2H),
 both in the APB read decode of the register block. Behind it were the tracker's allocation counts
@@ -154,48 +342,16 @@ Snoop issue stage, from the filter's lock state         +44.0         +87.1
 The snoop issue stage is the nearest. Its path now runs from the filter's lock state through the
 set invalidation's accept into the window adders.
 
-Remaining paths
----------------
-
-The worst endpoints of the last run, grouped by unit:
-
-=========================================================  ============  ============
-Endpoints                                                  1H (ps)       2H (ps)
-=========================================================  ============  ============
-Register block, APB read data                              -295.7        -448.5
-Tracker coherence flags, from the writeback route queue    -357.8        met
-Back-invalidate engine, slot state, tags and free list     +63.9         +110.0
-Tracker pass and snoop registers                           -75.1         -15.3
-Ingress lane slot, from the tracker's writeback route      -49.3         met
-Tracker allocation counts                                  -42.7         -26.9
-Tracker queue counts                                       met           -32.0
-Tracker writeback room and credit                          -23.7         met
-=========================================================  ============  ============
-
-The tracker paths (coherence flags, allocation counts, pass registers, writeback route) have not
-been reworked yet.
-
-The engine row comes from a later full-size synthesis of both builds with the same settings,
-after the engine began to read the slot under compare in the timer into registers (see the
-back-invalidate engine's Timeouts section). Its paths used to start at the timer's registered
-slot number and run through 64-way slot reads and the timeout resolution into the slot state, the
-host tag table and the slot free list. None of them is now among the 3,000 worst endpoints of
-either build. The engine's worst slot endpoints are the slot free list count from the response
-stage in 1H and a slot's arrival count from the registered arrival in 2H.
-
-The slack of a path moves a lot between runs whose RTL changes do not touch it. Between the last
-two runs the only change was the snoop timer, yet the tracker's coherence flags went from -45.9 ps
-to -357.8 ps in 1H and the APB read from -75.6 ps to -448.5 ps in 2H. Every figure here carries
-that spread. The clock is not relaxed for any of these paths.
-
 Elaboration
 -----------
 
-Both builds elaborate with no latches, loops, undriven or multiply driven nets, and with no
-warnings about reads past the end of an array.
+Both builds elaborate with no latches, loops, undriven or multiply driven nets. Synthesis warns of
+a read that can pass the end of an array in the register block (both builds) and in the snoop
+engine's response stage (1H).
 
 Layout
 ------
 
 ``syn/config.mk`` sets up the layout at reduced size (64 trackers, 512 filter sets) with the same
 constraints, the slow and fast corners and the RAM macros. It has not been run yet.
+

@@ -399,13 +399,36 @@ monitor.
   ``CAS`` forwards the unchanged line.
 - Two lanes meeting on a tracker entry: the free entries are shared, each lane
   allocates while its count of valid entries is below its ``QUOTA_MAX`` and
-  more than ``INT_RESERVE`` entries are free. A lane at its quota stalls only
-  itself.
+  more entries are free than the unused writeback reserves and the unused part
+  of ``INT_RESERVE`` (``INT_RESERVE`` less the internal entries held). A lane
+  at its quota stalls only itself.
 - A lane whose count is at or above its own ``QUOTA_MIN`` also leaves free as
   many entries as the other lane lacks to reach its ``QUOTA_MIN``. A lane
   below its own minimum may take those entries. Entries a lane already holds
   count against its minimum, and the minimums are guaranteed only while their
   sum, ``INT_RESERVE`` and the writeback reserves fit in ``TRACKERS``.
+- Victim recalls, flip invalidations and flip probes are internal entries.
+  They come from a pool of at most ``TRACKERS`` / 16 entries held at once (16
+  at full size, 4 below 64 entries). An internal entry is allocated only while
+  more entries are free than the unused writeback reserves and the entries
+  that both lanes lack to reach their ``QUOTA_MIN``, so it never takes an entry
+  kept for a lane's minimum. Up to ``INT_RESERVE`` of them use the entries
+  that the lanes leave free for them.
+- The limits above are checked against counts that see a retirement three
+  cycles late. A lane at its ``QUOTA_MAX`` allocates again at the earliest in
+  the third cycle after one of its entries retires, and a retired entry counts
+  as free for every limit from that cycle on. The checks only err on the safe
+  side, so no limit is ever passed.
+- Internal entries and released bias waiters share lane 1's allocation slot
+  with lane 1. An internal entry takes the slot in a cycle in which lane 1
+  offers no request, and a waiter's verdict takes it after a cycle in which
+  lane 1 allocated nothing. Either one that has waited 31 cycles for the slot
+  takes the next one, with both of lane 1's readies low in that cycle. Lane 1
+  is therefore held off by internal entries for at most one cycle in 32, and
+  by verdicts for at most one cycle in 32 plus one cycle after each cycle in
+  which it allocated nothing. An internal entry that has room waits at most 34
+  cycles for the slot, and the waiter walk is held for at most 31 cycles in a
+  row.
 - Two errors logged in the same cycle enter the error log in a free order.
 
 Commit monitor
@@ -508,8 +531,14 @@ Snoop protocol
 - Snoop tags are 8 bits, and up to 64 snoops are outstanding. In the 2H build
   each target host can hold at most 32 of them. A response is matched by its
   host and its tag.
+- One of each host's places is kept for ``INV_SET``. A host therefore holds at
+  most 31 outstanding ``INV`` in the 2H build (63 in the 1H build), and a set
+  invalidation never delays an ``INV`` to a host that is below that limit.
 - A host that holds all its snoops delays only the snoops that include it.
-  Snoops to the other host are sent meanwhile.
+  Snoops to the other host are sent meanwhile. This also holds while the
+  silent host has every one of its ``INV`` places taken and further snoops to
+  it wait, and while it has run out of snoop tags (see Timeouts and
+  quarantine).
 - Snoop after response: a BISnp to host h leaves only after every NDR and DRS
   to h that was enqueued in egress before it has been sent. A host that takes
   a snoop has therefore already received every response ordered before it.
@@ -547,9 +576,27 @@ Writebacks
   has a snoop to h still to send or outstanding, the writeback is merged into
   its data slot as dirty data and answered ``CMP`` at once. Otherwise it takes
   an entry and chains like a write.
-- An ``EVICT`` that finds an active entry on its line is answered ``CMP`` at
-  once and takes no tracker entry. The host's presence bit is left for the
-  next pass to clear.
+- The active entry has one merge place for each host, so a writeback from a
+  host that does not own the line never keeps the owner's writeback from
+  merging. The first writeback to merge is kept when h had a live ``INV`` or
+  ``INV_SET`` at its check, when it merged after the entry's filter pass, or
+  when that pass finds h the exclusive holder. A writeback that merges after one from the other host is
+  kept when h had a live ``INV`` or ``INV_SET`` at its check, or else when the
+  entry's filter pass sends an ``INV`` to h. Without a live snoop its data is
+  written only after that pass, so h's snoop responses wait in ingress until
+  then, or until the pass is refused. After a refusal the data is written at
+  once and the later pass judges it. If that pass sends no ``INV`` to h and
+  finds the first writeback's host the exclusive holder, the first data may
+  be lost, so the line is poisoned. A kept writeback of the second place
+  replaces the data of the first.
+  A merged writeback that is not kept is stale. It keeps its ``CMP``, and its
+  data is discarded and logged (``ElogStaleWriteback``).
+- An ``EVICT`` that finds any entry on its line, active or still waiting in
+  the line's chain, is answered ``CMP`` at once and takes no tracker entry.
+  The host's presence bit stays in the filter until a later pass of the line
+  removes it. Until then a request that snoops the holders of the line sends
+  the host one ``INV``, which the host answers ``RspI`` because it holds
+  nothing. That snoop is the whole cost, and no data is at risk.
 
 Timeouts and quarantine
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -628,17 +675,24 @@ device-biased (1).
 - ``BIAS_CLEAR`` writes zeros over the table. Software must start it, and wait
   for it to read 0, before setting ``CTRL.ENABLE``. The clear writes every
   line of the table in full, with the poison flag clear, and reads 0 once
-  every write response has returned. A clear started during a flip begins
-  when the flip ends, and no flip starts while it runs.
+  every write response has returned. A clear started during a flip, or while
+  a write back of a bad read is outstanding, begins when that ends, and no
+  flip starts while it runs.
 - The bias cache holds 1,024 table lines (256 sets of 4 ways), 64 pages each.
   It is emptied by reset, at the end of a clear and when ``BIAS_BASE`` or
   ``BIAS_SIZE`` changes.
-- A read of the table that returns poison, ``SLVERR`` or ``DECERR`` leaves
-  every page of that table line host-biased while the line stays in the bias
-  cache. It is logged once per read as ``ElogBiasRead``, with source 3 and the
-  DPA of the table line. A table write that fails is logged as
-  ``ElogMemWriteErr``, with the DPA of the written line for a flip and of the
-  table base for a clear.
+- A read of the table that returns poison, ``SLVERR`` or ``DECERR`` makes
+  every page of that table line host-biased, and the line is written back to
+  the table as host bias. The write back is one full-line write of zeros with
+  the poison flag clear. No later read of that table line is issued before
+  the write's response has returned, so a read after the line has left the
+  bias cache finds host bias. A page of the line that flips while the write
+  back waits keeps the byte of its flip, because the write's ``WSTRB`` leaves
+  that byte out.
+- A bad table read is logged once per read as ``ElogBiasRead``, with source 3
+  and the DPA of the table line. A table write that fails is logged as
+  ``ElogMemWriteErr``, with the DPA of the written line for a flip or a write
+  back and of the table base for a clear.
 - A flip writes only its page's byte, 1 for device bias and 0 for host bias,
   and is counted by event 7 once its write response has returned.
 - Table reads and writes go out on the memory channels like any other line.
@@ -666,7 +720,9 @@ device-biased (1).
   Writebacks) gets a tracker entry but is not linked into a line chain. It
   waits in allocation order in the lock table, and the waiters are linked in
   that order after unlock.
-- The page stays locked to new arrivals until its last waiter has been linked.
+- The page stays locked to new arrivals until its last waiter has left the
+  lock table, and that waiter takes effect ahead of every request that
+  arrives after it.
   A waiter that needs a new flip when its turn comes locks the page again and
   keeps every later waiter behind it.
 - Atomics already linked on other lines of a flipping page finish under the
@@ -855,7 +911,7 @@ Resources
    "0x06C", "``QUOTA_MIN_1``", "8:0", "RW", "0", "entries kept for lane 1"
    "0x070", "``INT_RESERVE``", "8:0", "RW", "8", "entries kept for internal work"
    "0x080", "``SNOOP_TIMEOUT``", "23:0", "RW", "8192", "snoop timeout in cycles"
-   "0x084", "``QUARANTINE``", "7:0", "RW", "16", "timeouts before a silent tag is freed"
+   "0x084", "``QUARANTINE``", "7:0", "RW", "16", "timeouts before a silent tag is freed, at most 32 (2H) or 64 (1H)"
    "0x088", "``FLIP_THRESHOLD``", "7:0", "RW", "16", "atomics to a page that flip it"
    "0x08C", "``FLIP_WINDOW``", "15:0", "RW", "4096", "cycles over which they are counted"
    "0x090", "``BIAS_BASE``", "19:0", "RW", "0", "DPA bits 39:20 of the bias table"
@@ -866,6 +922,11 @@ Resources
    "0x0A8", "``PART_WAYS_SHARED``", "15:0", "RW", "0xFFFF", "filter ways for shared window lines"
    "0x0C0", "``CONTAIN``", "2:0", "RW", "0", "contained sources (host 0, host 1, accelerator)"
    "0x0C4", "``CONTAIN_MASK``", "18:0", "RW", "0", "classes that contain their source"
+
+The legal range of ``QUARANTINE`` is the depth of the engine's quarantine
+table, 32 tags per host in the 2H build and 64 in the 1H build. A write
+whose bits 7:0 hold a larger value is clamped to that depth, and the register
+reads back the clamped value.
 
 Error log and counters
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -905,6 +966,12 @@ reset.
    "8", "correctable filter error"
 
 Counters 9 to 31 read 0.
+
+An ``EVENT_CLEAR`` write clears the counters in the cycle after the one in
+which it completes (``apb_pready`` high). The clear comes first, and an event
+counted in that cycle is counted after it, so a counter that counts one event
+in that cycle reads 1 afterwards and no event is lost. Events counted before
+that cycle are cleared.
 
 Error log, containment and interrupt
 ------------------------------------

@@ -69,9 +69,9 @@ class       ``control`` or ``data``
 operator    operator from the list above
 old         the exact line before the change
 new         the exact line after the change
-test        ``test_<module>.<test>`` (optionally ``[1h]`` or ``[2h]``) from
-            ``dv/tests/tests.toml``, or ``unit/<bench>:<module>.<test>`` for
-            a unit bench in ``dv/unit/<bench>``
+test        ``<module>.<test>``, optionally with a job name such as
+            ``[1h]`` or ``[filter-64]``, as ``dv/tests/tests.toml`` lists it
+            for the top level and the unit benches alike
 status      empty after a draw, then the last result written by ``--update``
 ==========  ==============================================================
 
@@ -83,19 +83,16 @@ Running
 
 ``make mutants`` runs ``dv/mutants/run.py`` with the simulator settings of
 ``make test``. ``MUTANT_UNITS`` selects units and ``--ids`` on the script
-selects rows. For each row the script does the following:
+selects rows. Every test named by a selected row first runs once on an
+unchanged copy, and a row whose test fails there is ``baseline-fail``. Then,
+for each row:
 
-1. It copies ``rtl/`` and ``dv/`` to ``<build>/mutants/<id>/tree`` and puts the
-   new text on the line. If the line no longer holds the old text, the row is
-   ``gone``.
-2. It elaborates the test's file lists with slang. An error there is
-   ``no-build``.
-3. It runs the test with the copied ``dv/run_tests.py``, with no known issues.
-   A unit bench that has no entry in ``tests.toml`` gets a one-job list of its
-   own (top ``tb_<bench>``, 900 s).
-
-Before that, every test named by a selected row runs once on an unchanged
-copy. A row whose test fails there is ``baseline-fail``.
+1. ``rtl/`` and ``dv/`` are copied to ``<build>/mutants/<id>/tree`` and the
+   new text is put on the line. If the line no longer holds the old text, the
+   row is ``gone``.
+2. slang elaborates the test's file lists. An error is ``no-build``, because
+   the simulator compiles and runs in one step.
+3. The copied ``dv/run_tests.py`` runs the test, with no known issues.
 
 .. csv-table::
    :header: "Result", "Meaning"
@@ -108,12 +105,13 @@ copy. A row whose test fails there is ``baseline-fail``.
    "``gone``", "the line no longer holds the old text"
    "``error``", "the run left no results"
    "``baseline-fail``", "the test fails without the mutant"
-   "``not-proved``", "a row marked equivalent survived and its proof failed"
+   "``not-proved``", "a row marked equivalent or bounded survived and its proof failed"
 
-The script prints one line per row and closes with ``N passed, N failed``. A
-row passes when it is killed, or when it survives and its status marks it as
-waived or equivalent. Every other result fails and makes the exit status
-non-zero. ``--update`` writes the results into the status column.
+The script prints one line per row with its run time and closes with
+``N passed, N failed``. A row passes when it is killed, or when it survives
+and its status marks it as waived, equivalent or bounded and the proof holds.
+Every other result fails and makes the exit status non-zero. ``--update``
+writes the results into the status column.
 
 ``--check`` only compares every line with its old text. With ``--relocate`` it
 also renumbers a row whose old text moved and occurs exactly once in its file.
@@ -122,14 +120,18 @@ A run never follows a moved line by itself.
 Survivors
 ---------
 
-A survivor gets a new or stronger test, or is proved equivalent. For a proof
-the status is set to ``equivalent:`` followed by the reason. Every run then
-proves the row again with eqy, comparing the module of the changed line with
-and without the change. The net that the line drives is left unmatched and
-every other net is matched by name. A failed proof is ``not-proved``.
+A survivor gets a new or stronger test, or one of two proofs:
 
-At most two rows may be ``waived:`` with a reason. The script refuses a table
-with more, or an excused row without a reason.
+- ``equivalent:`` with the reason. Every run proves the row again with eqy,
+  comparing the unit with and without the change. The net that the line drives
+  is left unmatched and every other net is matched by name.
+- ``bounded:`` with the ``.sby`` file and the reason, for a change that can
+  only show beyond a value the design never reaches. Every run proves the
+  bound again with that file, which also runs in ``make formal``.
+
+A failed proof is ``not-proved``. At most two rows may be ``waived:`` with a
+reason. The script refuses a table with more, or an excused row without a
+reason.
 
 Shares
 ------
@@ -144,14 +146,14 @@ atomic unit (``amo``)           3     2        1     m03, m29, m30
 memory channels (``mem``)       3     1        2     m04 to m06
 buffers (``buffer``)            2     1        1     m07, m08
 registers (``regs``)            1     1        0     m09
-request tracker (``tracker``)   3     2        1     m17, m18, m32
+request tracker (``tracker``)   3     2        1     m17, m18, m36
 host ingress (``ingress``)      3     1        2     m10, m12, m31
 host egress (``egress``)        3     1        2     m13 to m15
 snoop filter (``filter``)       3     2        1     m19 to m21
 back-invalidate (``snoop``)     3     2        1     m22, m24, m33
 bias unit (``bias``)            2     1        1     m25, m26
 accelerator port (``accel``)    2     1        1     m27, m28
-host isolation                  2     1        1     not yet
+host routing (``core``)         2     1        1     m34, m35
 ==============================  ====  =======  ====  =========================
 
 The ingress and egress rows were drawn first and the tracker rows last, once
@@ -166,7 +168,11 @@ the tracker's files had settled, with:
 The rows of the snoop filter, the engine, the bias unit and the accelerator
 port were drawn once each unit's own testbench passed, with
 ``draw.sh filter 2 1``, ``draw.sh snoop 2 1``, ``draw.sh bias 1 1`` and
-``draw.sh accel 1 1``.
+``draw.sh accel 1 1``. The last two rows were drawn in the core, where the
+lanes of the two hosts meet, with ``draw.sh core 1 1``. Both fell on the
+routing of atomic old values to host 0 or lane 1, and the target list sends
+them to ``test_isolation.test_ping_pong[2h]``, whose two hosts race atomics on
+shared lines.
 
 The tests of m16 and m17 were set by hand before any run, to the ingress fault
 test and to the tracker bench's retirement test, which aim at the lines they
@@ -229,9 +235,11 @@ seed 1 on the committed table, recorded in its status column.
   as reset ends and every cycle (m25), ``hot_page_other_line_waited`` (m26),
   ``error_log_backpressure`` (m27) and a job with 24-entry reorder tables,
   ``accel-24`` (m28). The rows name those tests.
-* m05 is waived. It narrows the count of AW bursts that are ahead of their W
-  beats, and that count never passes ten. The memory channel checker asserts
-  the bound in every simulation. It is not proved.
+* m05 narrows the count of AW bursts that are ahead of their W beats to 7
+  bits, which differ from the design only from 128. It survives its test and
+  was waived. It is now ``bounded``: ``formal/mem/ak_mem_ahead.sby`` proves,
+  with every input of the write side free and without a depth limit, that the
+  count never passes ten.
 * m15 breaks the pointer wrap of the snoop queue in egress. It was waived
   while no snoop could reach that queue. With the back-invalidate engine in
   place its test is ``test_snoop.test_coherent_random_mix[1h]``, which kills
@@ -245,3 +253,59 @@ seed 1 on the committed table, recorded in its status column.
 * The request queues of the engine removed the line of m23 (the old request
   ready), so the row left the table and m33 was drawn in its place with
   ``draw.sh snoop 1 0``. m24 moved with its text and was relocated.
+* The runner and the mutator were cut down to the calls of the standard
+  tools. A mutator run over every candidate line and operator of the RTL gave
+  the same lines, operators, new text and classes as before. The unit bench
+  tests are now named by their job in ``tests.toml``.
+* m34 and m35 were run with ``make mutants JOBS=2 MUTANT_UNITS="core mem"``,
+  together with the memory channel rows, on a machine shared with other
+  jobs. m05 ran again alone with ``run.py --ids m05`` once its proof had
+  one output, because under that load the engine's time per output made the
+  two-output proof run past half an hour. Times are wall-clock per row,
+  after the baseline runs:
+
+  ======  ==========  ===========================================  ========
+  Row     Result      Killed by                                    Time
+  ======  ==========  ===========================================  ========
+  m04     killed      progress watchdog                            90 s
+  m05     bounded     survives, bound proved by ``ak_mem_ahead``   444 s
+  m06     killed      progress watchdog                            98 s
+  m34     killed      progress watchdog                            294 s
+  m35     killed      DRS for a tag not in flight (host monitor)   69 s
+  ======  ==========  ===========================================  ========
+
+* After the new checker assertions, the filter and egress rows ran again with
+  ``make mutants JOBS=2 MUTANT_UNITS="filter egress"`` (9.5 minutes in all,
+  on the same loaded machine):
+
+  ======  ==========  ===========================================  ========
+  Row     Result      Killed by                                    Time
+  ======  ==========  ===========================================  ========
+  m13     killed      progress watchdog                            348 s
+  m14     killed      BISnp with a reserved opcode (host monitor)  43 s
+  m15     killed      BISnp tag reused while owed (host monitor)   211 s
+  m19     killed      error report lost as reset ends              7 s
+  m20     killed      pass result differs from the bench model     7 s
+  m21     killed      unknown bits on a result the bench reads     7 s
+  ======  ==========  ===========================================  ========
+
+* The tracker rows ran again after the tracker checker gained its
+  assertions, with ``make mutants JOBS=2 MUTANT_UNITS=tracker`` (4.5 minutes
+  in all):
+
+  ======  ==========  ===========================================  ========
+  Row     Result      Killed by                                    Time
+  ======  ==========  ===========================================  ========
+  m17     killed      bench model mismatch (``tracker-256``)       177 s
+  m18     killed      atomic behind a slow snoop answer            50 s
+  m32     killed      writebacks left unanswered                   40 s
+  ======  ==========  ===========================================  ========
+
+* Registering the tracker's allocation flags removed the line of m32, so the
+  row left the table, and m36 was drawn in its place with
+  ``draw.sh tracker 1 0``. m36 pushes an atomic's completion into the
+  scheduler's queue when the entry is head or the atomic is done, where both
+  must hold. It was run alone with ``run.py --ids m36`` before the whole
+  table ran again, and ``test_atomics.test_atomic_random_mix`` killed it
+  through the progress watchdog in 91 s. m09 moved with its text and was
+  relocated with ``run.py --check --relocate``.

@@ -48,15 +48,18 @@ Normal operation
 ----------------
 
 - A request enters a queue of its own set of targets (host 0, host 1 or
-  both, 4 requests each). It takes its slots when every target host offers a
-  slot and a tag. One request a cycle takes its slots, chosen in turn among
+  both). Each queue holds as many requests as a host has slots (32 in the 2H
+  build, 64 in the 1H build, parameter ``WAIT_DEPTH``). It takes its slots
+  when every target host offers a slot and a tag. One request a cycle takes its slots, chosen in turn among
   the queue heads that fit, so a host with no free slot or tag holds up only
   the requests that include it. Requests to the same set of targets take
   their slots in port order. A request whose queue is empty takes its slots
   in the cycle of its handshake when it fits.
 - ``req_ready`` is low only while the queue of ``req.hosts`` is full. The
-  tracker keeps at most the per-host cap of requests to a host in the engine,
-  so it finds the port refused only when a host has run out of tags.
+  tracker keeps at most 31 requests to a host in the engine in 2H (63 in 1H),
+  so no queue can fill and the port is never refused, even while a host has
+  run out of tags. The unit testbench builds the engine with
+  ``WAIT_DEPTH`` = 4 to reach a full queue.
 - In the cycle after acceptance the issue stage of each target host
   translates the line back to a host address and pushes the snoop into its
   issue queue, which drives ``bisnp.valid`` from the next cycle.
@@ -176,10 +179,11 @@ Set invalidation
 
 One set invalidation is held at a time, and ``setinv.req_ready`` stays low
 until it is done. It takes one slot and one tag per target host and goes ahead
-of the request queues in the same cycle. The tracker does not count these
-slots in its mirror of the cap, so during a set invalidation one request per
-target host can wait in its queue for a slot. ``done_valid`` comes when every
-target host has answered ``RspI`` or timed out.
+of the request queues in the same cycle. The tracker's mirror of the cap leaves
+one slot per host to it (31 of 32 in 2H, 63 of 64 in 1H), so the slot is
+always there when the set invalidation comes and no request waits for a slot
+that it holds. ``done_valid`` comes when every target host has answered
+``RspI`` or timed out.
 
 Writeback check
 ---------------
@@ -224,6 +228,9 @@ slot acceptances against 64 in all and the per-host cap, requires one done per
 accepted request and per set invalidation, allows a line write only after a
 grant for that entry and a dirty done only after a write, and checks that
 egress never reports a snoop it was not given and that no queue overflows.
+It also checks that an answer arriving while its slot's timeout is compared
+stops that timeout, and covers the case where the compare found the slot
+over its timeout.
 ``ak_snoop_resolve_chk``, bound in the same file, requires the registers read
 for the expired slot to agree with the slot table whenever a timeout is judged.
 ``ak_snoop_requests_chk``, bound in the same file, checks that at most one
@@ -231,14 +238,20 @@ request takes its slots a cycle and only with room at every target, that no
 cycle passes without a take while a request fits, that a set with an empty
 queue passes on only the request at the port, and that the port is refused
 only while the queue of its set is full.
+The tracker's own checker (``snoop_slot_left_for_setinv``) counts the snoops
+it holds in the engine per host from its handshakes and requires at most 31
+per host in 2H and 63 in 1H, which keeps the ``INV_SET`` slot free.
 
 Implementation
 --------------
 
 Synthesized alone at full size at the slow corner, with the chip's
-constraints, the engine takes about 110,600 cells and 23,500 registers
+constraints and request queues of 4, the engine takes about 110,600 cells and 23,500 registers
 (15,300 um2) in the 2H build and 82,700 cells and 18,000 registers
-(11,400 um2) in the 1H build, all in flops. With ideal clocks the worst path
+(11,400 um2) in the 1H build, all in flops. The queues now hold a host's
+whole cap, which adds 84 requests of 47 bits in the 2H build and 60 in the
+1H build, about 3,900 and 2,800 flops. This is counted from the widths, and
+the engine has not been synthesized again since. With ideal clocks the worst path
 between registers has 176 ps to spare in 2H (request queue count to the
 reverse translation stage) and 247 ps in 1H (an arrival to the slot's arrival
 count). The paths from the response stage into the slot free lists and tag
@@ -257,7 +270,7 @@ The unit testbench is in ``dv/unit/snoop``: ``tb_snoop.sv`` wraps the engine
 with flat ports, ``snoop_model.py`` is the reference model and
 ``test_snoop_engine.py`` plays tracker, filter, egress, both hosts and their
 ingress, line buffer and error log. The jobs ``snoop-1h`` and ``snoop-2h``
-run the same twelve tests in each build.
+run the same thirteen tests in each build.
 
 .. csv-table::
    :header: "Test", "Covers"
@@ -265,6 +278,7 @@ run the same twelve tests in each build.
    "``test_clean_answers``", "requests to one and both hosts, clean answers in any order"
    "``test_dirty_landing``", "dirty answers, delayed grants, line buffer backpressure, ``land_dirty`` = 0, poison"
    "``test_timeouts_and_late_responses``", "silent hosts, late answers, the timeout window, an answer held in the stage by a long landing, answers held in ingress for three timeouts"
+   "``test_answer_in_timeout_check``", "answers whose arrival reaches the engine in the cycle their slot's timeout is compared or judged, with and without the answer itself held in ingress"
    "``test_quarantine_release``", "release after ``QUARANTINE`` further timeouts, late answer to a released tag, no reuse of a released tag"
    "``test_tag_retirement``", "all 256 tags retired, snoops to the host stop while those to the other host go on, containment brings the tags back"
    "``test_bad_responses``", "unknown tags, reserved states, dirty data from sharers and for ``INV_SET``, error log backpressure"
@@ -286,13 +300,13 @@ timeout is reported in the cycle after it is taken.
 Limits
 ------
 
-- With ``QUARANTINE`` above the quarantine depth (32 per host in 2H, 64 in 1H)
-  and more unanswered timeouts than that depth, the oldest quarantined tag is
-  released early, by the timeout that overwrites its entry.
-- A requester that keeps more requests to a host in the engine than that
-  host has free slots and tags, plus 4, finds the port refused, and its
-  requests to the other host then wait behind. The tracker keeps the cap, so
-  this needs a host that has run out of tags (see Quarantine).
+- The register block clamps ``QUARANTINE`` to the quarantine depth (32 per
+  host in 2H, 64 in 1H). At that depth the timeout that overwrites the oldest
+  entry is the one that releases it.
+- A requester that keeps more requests of one set of targets in the engine
+  than ``WAIT_DEPTH`` beyond those holding slots finds the port refused, and
+  its requests to the other host then wait behind. The tracker keeps fewer
+  requests per host than a queue holds, so it never meets this.
 - Responses are judged one a cycle for both hosts together, and a dirty
   landing holds both hosts' responses until its line is written.
 - A response that reaches the engine before egress has reported its snoop

@@ -9,11 +9,34 @@ the two disagree, the specification decides which one is fixed.
 Environment
 -----------
 
-The parts below are built as pyuvm components of ``DcohUvmEnv``
-(``dv/env/uvm_env.py``), whose run phase starts the clock and brings the block
-out of reset, and the tests derive from its base ``uvm_test`` and pass the DUT
-handle and their settings through ``ConfigDB``. The smoke and atomics modules
-use it, while the other modules still build ``DcohEnv`` directly.
+Every test is a pyuvm test class derived from ``DcohBaseTest``
+(``dv/env/uvm_env.py``). The class sets the watchdog length, the start options
+of the bring-up, the bench class and its options, and writes ``scenario()``,
+which runs once the block is up. The base test passes these settings and the
+DUT handle to the environment through ``ConfigDB``.
+
+====================  ============================================================
+Setting               Meaning
+====================  ============================================================
+``watchdog_cycles``   cycles after which the bench ends the test as failed
+``start_options``     options of the bring-up (``enable``, ``windows``,
+                      ``check_reset``, or the directed bench's snoop timeout,
+                      partition and flip settings). ``None`` leaves reset and
+                      bring-up to the scenario
+``bench_class``       ``DcohEnv`` or a subclass of it, such as ``AccelEnv`` with the
+                      accelerator agent on lane 1
+``bench_options``     options of the bench, such as ``coherent``
+``configure()``       settings of the agents that must be in place before the clock
+                      starts
+====================  ============================================================
+
+``DcohUvmEnv`` builds the parts below as pyuvm components around the bench,
+and its run phase starts the clock and brings the block out of reset. Tests
+that drive the ports without the agents (the directed hosts of the review,
+snoop fault and protocol case tests, the register probe and the reset checks)
+derive from ``BenchBaseTest``, whose ``BenchUvmEnv`` holds a bench that builds
+its own parts. The checks of the testbench's own models and files derive from
+``ModelOnlyTest`` and run with no bench.
 
 - The reference model (``dv/model``) keeps memory as a sparse map of lines
   with a poison flag, the windows, the tags in flight per host, containment,
@@ -38,9 +61,15 @@ use it, while the other modules still build ``DcohEnv`` directly.
   starts, and a read samples memory when its AR is accepted, so a read issued
   before an earlier write's response returns stale data. It checks the burst
   fields, the channel bit, the ID hash and that W never leads AW.
-- The APB driver checks ``PSLVERR`` on every transfer and the wait-state limit.
-  It is our own because cocotbext-apb raises a ``PSLVERR`` mismatch inside its
-  driver task, which ends that task.
+- Register accesses go through the cocotbext-apb master, which compares
+  ``PSLVERR`` with the value the access expects and fails the test on a
+  mismatch or on more than one wait state. A mismatch is raised inside the
+  master's own task, so the test ends at the first one. The register tests
+  (``test_registers``) keep their own APB probe instead, because they check the
+  protocol itself: X on ``PREADY``, ``PRDATA`` and ``PSLVERR`` (the master reads
+  X as 0), zero read data with ``PSLVERR``, the wait states of every transfer,
+  strobes, and a setup phase in the first cycle after reset (the master starts
+  a transfer on the clock edge after it is queued).
 - The scoreboard checks every response, every accepted tag against its
   response bound and every error log entry against the entries the model
   expects. A drain task pops the log in long runs. A watchdog ends every test
@@ -101,6 +130,16 @@ Tests
    "``test_registers``", "reset values, access kinds, errors, header", "1H, 2H", "the register map against the C header and the block"
    "``test_page_bias``", "flips both ways, flip racing an eviction, threshold and window, detector full, fill buffers busy, poisoned table read, clear under traffic, R1, S3, S5, R11 and the atomic rates with the table over 64 MB", "1H, 2H", "page bias against the model's table, flips and the three invariants"
    "``test_accel_port``", "reads, writes and every atomic, bursts and ID order, refusals, poison, containment, backpressure, host contention, reset, rates, flip back with atomics in the tracker", "1H", "the accelerator port against the model"
+   "``test_gap_coherence``", "``test_poisoned_table_line_written_back``", "1H, 2H", "a table line whose byte says device is read with poison while a host takes lines of the page, is pushed out of the bias cache by 2,048 other table lines and read again. It must have been written back as host bias first, and the device atomic (the accelerator in 1H, host 1 in 2H) snoops the holder"
+   "", "``test_stale_writeback_beside_waiting_entry``", "2H", "an atomic waits for its pass behind a set invalidation, host 1 (no longer covered by any snoop) sends a ``WR_EVICT`` of the line, then host 0 writes back. The stale one is discarded and logged, and host 0's data reaches the atomic and memory"
+   "", "``test_evict_beside_waiting_entry``", "1H, 2H", "a lane 1 write waits behind an ``RD_S`` of another line of its page, whose bias fill memory holds back, while host 0 evicts the line. The ``EVICT`` is answered, and the write snoops host 0 exactly once, which answers ``RspI``"
+   "``test_gap_isolation``", "``test_recalls_keep_quota_min``", "2H", "with memory held, host 0 reads new lines of 120 one-way sets that hold its dirty lines, so each read needs a recall. Host 1 still gets its ``QUOTA_MIN_1`` of 32 entries"
+   "", "``test_silent_host_leaves_other_snoops``", "2H", "host 1 never answers, has a set invalidation and its 32 snoops out and more requests for it waiting, some of them snooping both hosts. Snoops to host 0 alone issue and complete before any of host 1's can time out"
+   "``test_gap_lane_rate``", "``test_lane1_rate_during_bias_walks``", "1H, 2H", "host 0 flips three pages back and forth with 48 reads parked behind each flip. Host 1's read and write mix keeps 0.9 messages per cycle over 8,192 cycles (2H), and accelerator reads and writes keep 0.9 line requests per cycle over 2,048 cycles (1H)"
+   "``test_gap_set_invalidation``", "``test_silent_set_invalidations_within_bound``", "2H", "uncorrectable errors in six filter sets while host 1 never answers. Every read that met an error set is answered within the response bound"
+   "``test_gap_registers``", "``test_quarantine_clamped_to_depth``", "1H, 2H", "``QUARANTINE`` reads back clamped to the quarantine table's depth (64 in 1H, 32 in 2H)"
+   "", "``test_quarantine_late_response_after_clamp``", "1H, 2H", "with ``QUARANTINE`` written as 255, a late answer after the depth less one further timeouts is logged as late, not as an unknown tag"
+   "", "``test_event_in_clear_cycle``", "1H, 2H", "memory reads and writes, the table read of an ``RD_S`` and the table write of a flip are issued at a sweep of cycles around an ``EVENT_CLEAR`` write, timed by their AR or AW. Table accesses must go from not counted to counted at the same offset as memory accesses, as an event of the clear's own cycle is counted after it"
 
 The tests that need bigger runs than CI allows take their sizes from module
 constants. The directed protocol cases in ``dv/tests/cases`` were drawn from
@@ -156,22 +195,35 @@ Requirements and review cases
 Cover points
 ------------
 
-The cover points are defined with cocotb-coverage in ``dv/env/coverage.py``
-and written to one XML file per test. The coverage run merges them.
+The cover points are SystemVerilog covergroups in ``dv/cover``, bound into
+the tops, the atomic unit and the error log of the coverage builds. They use
+plain coverpoints and crosses only, because Verilator ignores ``binsof``.
+``make coverage`` merges their bins over every job and fails when a bin of
+the table below is never hit, or when the data holds a bin the table does not
+name. The points at the ports watch host 0 and both memory channels.
 
 .. csv-table::
    :header: "Cover point", "Bins"
 
-   "``top.request.opcode``", "every opcode value 0 to 15"
-   "``top.request.outcome``", "dropped, answered by ingress, allocated"
-   "``top.request.error``", "every ingress error code"
-   "``top.atomic.op``, ``top.atomic.size``", "every op, every size"
-   "``top.atomic.op_x_size``", "every legal op and size pair"
-   "``top.atomic.cas_result``", "success and failure at each size"
-   "``top.atomic.offset_slot``", "each 16-byte quarter of the line"
-   "``top.commit.chain_depth``", "0, 1, 2 to 7 and 8 or more same-line predecessors"
-   "``top.commit.opcode``, ``top.commit.lane``", "each committed opcode, each lane"
-   "``top.response.poison``", "``RD`` and ``ATOMIC``, with and without poison"
-   "``top.log.class``", "every error class"
-   "``top.memory.fault``", "read poison, read and write ``SLVERR`` and ``DECERR``"
-   "``top.stress.kind``", "each backpressure, starvation, stall and reset kind"
+   "``request.req_opcode``", "``RD``, ``RD_S``, ``RD_E``, ``EVICT`` and the unsupported codes on Req"
+   "``request.rwd_opcode``", "``WR``, ``WR_EVICT``, ``ATOMIC`` and the unsupported codes on RwD"
+   "``atomic.op``", "every atomic op"
+   "``atomic.size``", "32 and 64 bits"
+   "``atomic.cas128``", "128-bit CAS"
+   "``atomic.quarter``", "each 16-byte quarter of the line"
+   "``atomic.op_x_size``", "every op at 32 and 64 bits"
+   "``cas_result.size``", "32, 64 and 128 bits, in the execute stage"
+   "``cas_result.wrote``", "CAS written and not written"
+   "``cas_result.size_x_wrote``", "success and failure at each size"
+   "``response.error``", "every ingress error code on NDR"
+   "``response.poison``", "DRS with and without poison"
+   "``response.snoop_answer``", "``RspI`` and ``RspIDirty``"
+   "``memory_fault.read``", "read ``SLVERR`` and ``DECERR``"
+   "``memory_fault.read_poison``", "read data with poison"
+   "``memory_fault.write``", "write ``SLVERR`` and ``DECERR``"
+   "``error_log.class_id``", "every error class that is logged, 0 to 18"
+
+The testbench also samples transaction-level points with cocotb-coverage in
+``dv/env/coverage.py`` (chain depth, grants, snoop answers, writeback paths
+and stress kinds) and writes them beside each test's results. ``make
+coverage`` does not count those.

@@ -83,25 +83,33 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 1H read/write mix, 120 ns memory, every request making its filter pass | 0.9 messages per cycle | 0.998 | `make test` (`test_throughput`) |
-| 2H read/write mix, both ports loaded | 0.9 per port | 0.985 and 0.985 | `make test` (`test_two_host`) |
-| Read/write mix with the bias table over 64 MB | 0.9 per port | 0.9996 (1H), 0.9869 and 0.9833 (2H) | `make test` (`test_page_bias`) |
-| Random-line atomics, 1H | 1 per cycle (test limit 0.98) | 0.999 accepted, 0.988 completed; 0.9989 with the bias table | `make test` (`test_throughput`, `test_page_bias`) |
+| 1H read/write mix, 120 ns memory, every request making its filter pass | 0.9 messages per cycle | 0.999 | `make test` (`test_throughput`) |
+| 2H read/write mix, both ports loaded | 0.9 per port | 0.984 and 0.985 | `make test` (`test_two_host`) |
+| Read/write mix with the bias table over 64 MB | 0.9 per port | 0.9995 (1H), 0.9852 and 0.9847 (2H) | `make test` (`test_page_bias`) |
+| Random-line atomics, 1H | 1 per cycle (test limit 0.98) | 0.997 accepted, 0.986 completed; 0.9990 with the bias table | `make test` (`test_throughput`, `test_page_bias`) |
 | Same-line atomics, 1H | 1 per 2 cycles (test limit 0.49) | 0.500; 0.5000 with the bias table | `make test` (`test_throughput`, `test_page_bias`) |
-| Atomic on a held line, host answering after 200 cycles | 240 cycles | worst 234 (1H), 238 (2H) | `make test` (`test_snoop`) |
+| Atomic on a held line, host answering after 200 cycles | 240 cycles | worst 235 (1H), 239 (2H) | `make test` (`test_snoop`) |
 | Accelerator reads and writes, 1H | one line a cycle | 1.000 line requests a cycle | `make test` (`test_accel_port`) |
 | Accelerator atomics, 1H | one line a cycle (test limit 0.98) | 1.000 line requests a cycle | `make test` (`test_accel_port`) |
-| 2H private window beside a host that ignores its snoops | 0.9 per port | 0.985 and 0.988 | `make test` (`test_isolation`) |
+| 2H private window beside a host that ignores its snoops | 0.9 per port | 0.988 and 0.983 | `make test` (`test_isolation`) |
+| Lane 1 while host 0 flips pages with parked reads | 0.9 per cycle (2H), one line a cycle (1H, test limit 0.9) | 0.929 (2H), 0.972 (1H) | `make test` (`test_gap_lane_rate`) |
 | 20,000-atomic mix over 64 lines | matches the model | matches | `make test` (`test_atomics`) |
 | Filter capacity, 64 sets, footprint 4,096 lines | final memory matches the model | matches | `make test` (`test_capacity`) |
 | Bad input, 1% mixed into coherent traffic, ten silent snoops, an uncorrectable filter error | no mismatch, every bad message logged, all entries drain | passes in both builds | `make test` (`test_acceptance`) |
+| Line coverage of the design files | 90% | 97.6% (5,407 of 5,540) | `make coverage` |
+| Branch coverage of the design files | 90% | 99.0% (6,162 of 6,227) | `make coverage` |
+| Cover point bins of the test plan | every bin hit | 90 of 90 | `make coverage` |
+| Mutants, one-line faults drawn across the units | 30 killed or proved, at most two waived | 29 killed, 1 bounded by a proof (m05), none waived | `make mutants` |
 | Protocol model, message level | no violation | 2,079,000 states, no violation | `make model` |
 | Protocol model, pipeline level | no violation | 2,588,044 states, no violation | `make model` |
-| Tracker ordering, single response and drain, 4 entries | proved | bounded to depth 11 (drain 44), no failure | `make formal` |
-| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -344.4 ps (1H, 1,255,384 cells, 203,543 registers, 139 RAM macros), -364.4 ps (2H, 1,162,910 cells, 174,571 registers, 158 RAM macros) | `make synth` |
+| Tracker ordering, single response, one snoop per entry, no write of a line under an exclusive snoop, 4 entries, stand-ins free within their interfaces | proved | bounded to depth 11, drain to idle to depth 44, six reach covers hit, no failure | `make formal` |
+| Egress sends each message once and makes progress within 4 cycles | proved | bounded to depth 12, no failure | `make formal` |
+| Filter keeps at most one exclusive holder per line | proved | complete for one pass | `make formal` |
+| Memory write side's AW-ahead count stays within 10 (mutant m05) | proved | unbounded, proved | `make formal` |
+| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | best runs -167.6 ps (1H) and -242.8 ps (2H); see Known issues | `make synth` |
 
 Rates are measured over 8,192 cycles with seed 1 (the accelerator's over
-2,048). `make synth`, `make model` and `make coverage` run outside CI. The
+2,048). `make synth` and `make model` run outside CI. The
 unit figures are in the unit notes, and the synthesis notes in
 `doc/implementation.rst`.
 
@@ -112,10 +120,10 @@ make lint      # Verilator -Wall and slang on both builds
 make elab      # synthesis lint: no latch, loop, undriven or multiply driven net
 make test      # cocotb tests of the block and the unit benches
 make unit-sv   # self-checking SystemVerilog benches of the common library
-make mutants   # mutant rows of the units whose own tests pass
-make formal    # formal checks of the tracker at four entries
+make mutants   # the 30 mutant rows, each against its test
+make formal    # formal checks of the tracker, egress, filter and memory write side
 make model     # protocol models (outside CI)
-make coverage  # the same tests under Verilator with line, branch and cover point figures (outside CI)
+make coverage  # the same tests under Verilator with line, branch and cover point figures
 make synth     # full-size synthesis and timing of both builds (outside CI)
 ```
 
@@ -124,67 +132,120 @@ packages and runs every CI target. The tools that run each step, and their
 versions, are listed in `tools/README.rst`. The test flow is described in
 `doc/verification_flow.rst` and the test plan in `doc/test_plan.rst`.
 
+## Coverage
+
+`make coverage` runs the jobs of the test list on Verilator and counts the
+lines and branches of the design files in `rtl/`. It leaves out the checkers
+(`*_chk.sv`), the bind files and the RAM macro models. The tops are built with
+64 trackers and 512 filter sets, which have the same lines and branches as the
+full size and build in a fraction of the time. Jobs that measure rates, the
+full-size unit jobs, the 64-set filter jobs and the jobs that fail at the
+reduced sizes run in `make test` only (`coverage = false` in
+`dv/tests/tests.toml`, with the reasons in `doc/verification_flow.rst`). The
+run fails below 90% of lines or branches, or on a cover point bin of the test
+plan that was not hit. No line is excluded.
+
 ## Known issues
 
-- Neither build meets 400 MHz at the slow corner before placement. The last
-  run of the whole design gave -344.4 ps (1H), from the bias cache's answer
-  through the tracker's link decision into its pass registers (75 logic
-  levels), and -364.4 ps (2H), from the tracker's released entries into its
-  allocation limit flags, with the bias cache path next at -317.2 ps. The
-  run before, with the hot-page detector still in one stage, gave -276.1 ps
-  and -493.0 ps, both in that detector, which now meets the clock. The runs
-  before the bias unit was wired in also left the tracker's coherence flags,
-  allocation counts, pass registers and writeback route failing, by up to
-  358 ps, and the slack of a path moves by up to 370 ps between runs whose
-  changes do not touch it. See `doc/implementation.rst`.
-- The coverage target (`make coverage`) runs the tests under Verilator,
-  merges line and branch coverage and the cover points, and checks them
-  against 90%. It is not in CI and has no figure yet. The one Verilator
-  build of the 1H top timed here took 28 minutes on a loaded machine, a
-  coverage run hit the runner's limit of 30 minutes a build, and the jobs
-  need 28 distinct builds.
-- The layout target (`make pnr`) and the equivalence check of a routed
-  netlist are not written.
-- The formal checks of the tracker are bounded (depth 11, and 44 for the
-  drain), at four entries, and the stand-ins for the filter, the engine and
-  the bias unit never start a snoop, a writeback or a bias wait, so those
-  paths are covered by simulation only.
-- A table read that returns poison leaves the pages of that table line
-  host-biased while the line stays in the bias cache, so hosts may take lines
-  of a page whose byte in memory says device. If the line is later evicted
-  and read again without poison, the page is treated as device-biased while
-  a host may still hold one of its lines. The specification does not yet
-  say how such a page returns to a safe state.
-- Every resolve of a bias waiter holds lane 1's allocation slot in the next
-  cycle, so while waiter lists are walked (parked reads retrying during a
-  flip, for example) lane 1 (host 1 or the accelerator) is held back. One
-  list releases at most one waiter every two cycles.
-- The tracker mirrors the engine's per-host snoop cap but leaves out the
-  engine's `INV_SET` slots, so during a set invalidation one snoop per host
-  can wait in the engine's request queue for that host. Snoops to the other
-  host are not held up by it. More than four snoop requests waiting for one
-  set of targets can still hold up the engine's request port.
-- Victim recalls can take tracker entries that `QUOTA_MIN` keeps for a lane.
-- A host that breaks the protocol with a `WR_EVICT` of a line it does not own
-  can take the one merge place of an entry that waits for its pass, so a
-  legitimate writeback of the other host then chains instead of merging and
-  its data is lost.
-- An `EVICT` is answered at once when any entry is on its line, not only an
-  active one. The host's presence bit then stays in the filter and costs one
-  extra snoop later.
-- The engine's quarantine table holds 32 tags per host in the 2H build and 64
-  in the 1H build. A `QUARANTINE` value above that depth releases the oldest
-  quarantined tag early, and its late response is then logged as an unknown
-  tag.
+- Neither build meets 400 MHz at the slow corner before placement
+  (`make synth`). Two rounds of structural changes registered the tracker's
+  allocation, quota and reserve flags, its merge decisions, writeback routes
+  and queue links, and the bias answer. The best runs gave -242.8 ps worst and
+  -226 ns total negative slack in 33 endpoint groups (2H, from -426.6 ps and
+  -968 ns), and -167.6 ps and -5.6 ns in 10 groups (1H, before the queue link
+  stage). The second 1H round gave -266.3 ps. The registered bias answer alone
+  gave -224.5 ps in 1H. The groups that remain are the snoop issue stage from
+  the filter lock state, the bias cache answer into the tracker's pass
+  registers, chain links and bias lists, the tracker's pass snoop registers
+  and queue heads from the coherence queue counts, the resource queue heads
+  from the engine's response stage, the writeback route queue's room and
+  credit and the ingress lane slot, the accelerator read split, and the
+  unbuffered reset into the coherence queue heads in 1H.
+  `doc/implementation.rst` lists every group and why figures moved between
+  runs.
+- The merged RTL of this release has not been synthesized. The figures above
+  come from runs of the tracker changes and of the registered bias answer
+  apart. Not synthesized either: the engine's request queues sized to a
+  host's whole snoop cap (about 3,900 more flops in 2H and 2,800 in 1H), the
+  per-host merge places, two bias paths reworked after their run (resolver
+  verdict into the waiter-list links, -126.2 ps, and the cache set into the
+  lock waiter counts, -112.1 ps), and the writeback route's 256-way selects
+  of its target's state.
+- The layout target (`make pnr`), the equivalence check of a routed netlist
+  and the gate-level checks are not written.
+- At the reduced sizes (64 trackers, 512 filter sets) several tests fail
+  that pass at full size, on both simulators, so they are left out of the
+  coverage run: `test_page_bias.test_clear_under_traffic` in 2H (a memory
+  write of a line with poison while host 1 holds it shared, which may be a
+  coherence fault), `test_accel_port.test_reset_in_traffic_and_first_cycle`
+  (an R beat that nothing owes), `test_two_host.test_two_host_faults_isolated`,
+  `test_acceptance.test_acceptance` and `test_acceptance.test_reset_mid_traffic`
+  in 2H (a commit of a tag with no accepted request),
+  `test_page_bias.test_s5_waiters_stay_ahead` in 2H (three flips counted
+  where two are expected), and since the tracker, merge and bias answer
+  changes were merged also `test_page_bias.test_threshold_and_window` (no
+  flip after 16 atomics), `test_page_bias.test_s3_flip_while_read_waits_for_fill`
+  in 1H (no flip to device), `test_gap_coherence.test_poisoned_table_line_written_back`
+  (the table line never leaves the bias cache) and
+  `test_gap_isolation.test_silent_host_leaves_other_snoops` (an atomic of
+  host 1 not answered within 2,622 cycles). Whether the testbench or the
+  design is at fault has not been found. The layout of `make pnr` is to be
+  made at these sizes.
+- `test_gap_set_invalidation.test_silent_set_invalidations_within_bound`: set invalidations run one at a time, each waiting for a silent host's timeout, so with six sets hit by uncorrectable errors the later reads are answered after 5,210 and 6,232 cycles against a bound of 4,256.
+- A second-place writeback whose check came before an `INV_SET` of its set
+  was live is found stale once the set has been emptied, as a first-place
+  merge is, and its data is discarded. While both hosts have a live `INV_SET`
+  for a set, a `WR_EVICT` from either passes the check, so a host that writes
+  back a line it does not own can replace the owner's merged data when it
+  lands second.
+- Found by reading the per-host merge places, not by a test: a second place
+  that lands in the same cycle as its target's pass is judged by no pass, so
+  a stale write could go unpoisoned; when both places are found stale at one
+  pass only the first writer is logged; and a second-place merge decided in
+  the same cycle as a pass with no snoops can let the target go on before the
+  second writer's data lands.
+- No top-level test holds more than four snoop requests for one set of
+  targets waiting, so the case that the engine's larger request queues fix is
+  reached by no test.
+- The write-back of a bias table line whose read failed waits for the flip
+  sequencer to be idle, so steady flipping delays it and holds a fill buffer.
+  It takes its address from the current `BIAS_BASE`, so moving the table
+  while one is pending writes the new table. No test flips a page while its
+  write-back waits, and the check that no read of the line comes before the
+  write-back's response has not been shown to fire.
+- The tracker proofs are bounded (depth 11, drain 44) at four entries. The
+  filter, engine and bias stand-ins are free within their interface rules,
+  but `WR_EVICT`, `EVICT`, victim recalls and flip probes and recalls are not
+  in the proofs, and the cover of a landing followed by its write had no
+  result within 15 minutes, so it is not run by `make formal`. Unbounded
+  proofs of order and single response were not run on this harness. The
+  tracker keeps same-line order only if the bias unit puts every later
+  lookup of a page that has waiters into the same list, which the bias
+  interface's notes do not state. The tracker properties that need the
+  reference model run in the proofs only, not in the top-level tests. The
+  write side's unbounded proof took from 33 s to over 1,200 s in runs of the
+  same commit, so it may time out under load. See `doc/formal.rst`.
 - A snoop times out up to 128 cycles after `SNOOP_TIMEOUT`, because the engine
   checks one snoop a cycle (stated in the specification).
 - The top-level bias tests preload a zeroed table instead of running
   `BIAS_CLEAR` first (except the clear test), to keep each job short. No test
-  puts a table read on the AXI ID of outstanding tracker reads on purpose,
-  and a table event counted in the same cycle as an `EVENT_CLEAR` is lost.
-- The engine bench never has a snoop response arrive in the cycle its slot's
-  timeout is checked. A trial fault in that forwarding path survived the
-  engine bench. The engine's checker has an assertion for it that no test
-  reaches.
-- The tracker's own bench at 256 entries takes about 4 minutes on a loaded
-  machine, over the 3 minutes a job should take.
+  puts a table read on the AXI ID of outstanding tracker reads on purpose.
+- The tracker's own bench at 256 entries took 460 s against 572 s before its
+  speed-up, run side by side at a load average of 35 to 40, and 207 s before
+  it at a load average of 5 (`make test`, `test_tracker[tracker-256]`). It is
+  over the 3 minutes a job should take on a loaded machine.
+- The memory agent's channels are still the testbench's own AXI4 slave, not
+  cocotbext-axi. Its R and B sources cannot keep the reorder-at-handshake
+  behaviour on cocotbext-axi's sources, and AW, W and AR were not moved.
+  The cocotb-coverage points in `dv/env/coverage.py` are sampled but not
+  counted by `make coverage`.
+- The scripts are longer than a few short files: the test runner has 462
+  lines, the mutant runner and mutator 398, and the synthesis script 295.
+- The CI script in its final form has not been run whole. Its one full run on 8
+  cores took 25 minutes with the proofs beside the simulation pools, where
+  the tracker proofs ran past their limit, so the proofs now run after the
+  mutants. With their time on an idle machine (11 minutes, the tracker's
+  drain the longest) a run should take about 36 minutes, over the 30 aimed
+  at. No 2-core run was made; the
+  estimate from CPU time is about 104 minutes, inside the limit of 120. See
+  `doc/verification_flow.rst`.
