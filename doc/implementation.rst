@@ -54,11 +54,115 @@ Measured by ``make synth`` (one build at a time, ``SYNTH_THREADS=4``). Each buil
 ``summary.txt`` into ``build/synth/<build>/`` with the figures, the RAM macros, the wrapper check
 and every failing endpoint group. A group holds the endpoints whose names differ only in their
 indices, and the summary gives its count, its worst slack and the cells on its worst path.
+Registers whose bits reset to 0 and to 1 form two groups of the same name.
 
 The runs hold the whole design as the builds list it today: host ingress and egress, the tracker
 with its coherence and bias logic, the snoop filter (4,096 sets of 16 ways in 8 banks of SRAM
 macros), the back-invalidate engine, the bias unit, the memory channels, the line and operand
 buffers, the atomic unit, the register block and, in 1H, the accelerator port.
+
+Merged RTL
+~~~~~~~~~~
+
+These figures come from ``make synth`` of the merged RTL of this release. It holds every change
+under Tracker rework, the second merge place and the writer fill stage among them, the registered
+bias answer, and the engine's request queues as deep as a host's whole snoop cap. Other jobs ran
+on the machine at the same time, so the wall times are only a guide. Peak memory is the largest
+resident size of the synthesis process.
+
+=====================  ============  ============
+Figure                 2H merged     1H merged
+=====================  ============  ============
+Cells                  1,209,264     1,285,155
+Registers              183,335       208,173
+Area (um2)             295,825       307,687
+Macro area (um2)       131,760       131,956
+RAM macros             158           139
+Worst slack (ps)       -245.8        -236.4
+Total negative (ps)    -130,173      -21,524
+Failing endpoints      1,982         400
+Failing groups         9             14
+Estimated slack (ps)   +33           +83
+Clock in reach         yes           yes
+Worst reset path (ps)  +732.1        -111.4
+Run time (wall)        9 min 9 s     5 min 34 s
+Run time (CPU, s)      1,150.6       671.9
+Peak memory (MiB)      4,368         4,431
+=====================  ============  ============
+
+The worst 2H slack stayed near that of round 2 (-242.8 ps) and the worst 1H slack improved by 30
+ps, but far fewer paths fail. The total negative slack fell from -226,096 ps to -130,173 ps in 2H
+and from -344,184 ps to -21,524 ps in 1H. Both layout estimates met the clock, which no earlier 2H
+round had done. By the estimate the latest path of each build ends in the tracker's pass registers,
+from the merge stage's target in 2H and from the entries' requests in 1H.
+
+The 2H build on the merged RTL:
+
+=================================================  =========  ==========  ======
+Endpoint group                                     Endpoints  Worst (ps)  Cells
+=================================================  =========  ==========  ======
+``u_snoop.g_host.u_tags.u_free.count_q``                   5      -245.8     36
+``u_snoop.g_host.u_tags.u_free.count_q``                   2      -218.0     35
+``u_snoop.g_host.u_tags.u_free.number_q``                792      -216.8     33
+``u_snoop.g_host.u_tags.u_free.number_q``                845      -212.3     33
+``u_tracker.u_pass.pass_q``                              327       -69.3     67
+``u_lanes.g_host1.u_egress1.u_snoop.drs_ahead_q``          1       -50.4     35
+``u_snoop.g_host.u_tags.index_q``                          6       -20.0     32
+``u_tracker.u_coh_queues.head_q``                          2       -15.9     37
+``u_tracker.u_coherence.read_held``                        2        -6.5     37
+=================================================  =========  ==========  ======
+
+The worst 2H paths end in the snoop engine's tag free lists, in the free count and the free tag
+numbers of each host (1,644 endpoints). They start at the response stage's registered entry
+(``r1_entry_q``) and run through the tag release. The same start feeds the tag index and host 1's
+DRS-ahead count in egress. Of the worst path, about 0.9 ns goes to six stages that each drive 15 to
+24 loads, and 0.5 ns to a ripple chain of seven full adders in the free count. The tag lists did
+not fail in round 2, and neither their RTL nor that of the response stage has changed since. The
+tracker's pass registers now fail from the merge stage's registered target (67 cells), and the
+coherence queue heads and the read hold flag by less than 16 ps. The snoop issue stage, the bias
+resolve registers, the resource queues, the writeback route queue and the ingress lane slots no
+longer fail.
+
+The 1H build on the merged RTL:
+
+====================================================  =========  ==========  ======
+Endpoint group                                        Endpoints  Worst (ps)  Cells
+====================================================  =========  ==========  ======
+``u_lanes.u_ingress0.u_tags.in_use_q``                       15      -236.4     24
+``u_lanes.g_accel.u_accel.u_write_order.has_next_q``         90      -159.8     42
+``u_lanes.g_accel.u_accel.read_lines_q``                      3      -128.5     38
+``u_lanes.g_accel.u_accel.u_read_order.has_next_q``          16      -127.9     39
+``u_bias.u_fill.stale_q``                                     1       -73.9     43
+``u_bias.u_lock.state_q``                                     5       -61.6     44
+``u_bias.u_fill.written_q``                                   1       -57.6     45
+``u_tracker.u_coh_queues.head_q``                             8       -53.7     35
+``u_tracker.u_entries.req``                                 206       -44.6     26
+``u_bias.u_fill.mask_q``                                     34       -29.4     44
+``u_bias.u_fill.state_q``                                     5       -26.7     45
+``u_lanes.g_accel.u_accel.u_intake.land_burst_q``             1       -11.2     41
+``u_bias.u_lock.page_q``                                     14        -7.2     41
+``u_tracker.u_intake.cam_req``                                1        -3.7     26
+====================================================  =========  ==========  ======
+
+The worst 1H path runs from host 0's registered NDR release tag (``ndr_release_tag_q``) into the
+ingress tag in-use bits (24 cells). About 1.8 ns of its 2.66 ns go to nine stages that each drive
+19 to 27 loads, six of them the smallest inverters. The tag bitmap met the clock by 715.7 ps in
+the earlier full runs with the same tag RTL, so the miss lies in how the fan-out was buffered.
+The accelerator port follows with its write and read order queues, from their queue counts, and
+the read split from the AR address port. The bias fill and lock registers fail from the fill state
+by at most 73.9 ps, the coherence queue heads from the pass rotation by 53.7 ps, and the tracker's
+entry and CAM requests from host 0's ingress lane by at most 44.6 ps. The tracker's pass and snoop
+registers, the bias lists and the resource queues no longer fail. The reset net, which is buffered
+only in placement, misses by 111.4 ps in 1H, into the bias sequencer's probe answers
+(``probe_answers_q``).
+
+Both runs warn that after power-up the netlist can hold an unknown value in the tracker's
+``merge_rejected_q`` where the RTL has a known one. The choice that sets it has two equal arms, and
+its select comes from registers without reset, among them the atomic unit's ``done_q``. Only a
+gate-level simulation from power-up sees the difference.
+
+Separate rounds
+~~~~~~~~~~~~~~~
 
 The first round was run early on the tracker's allocation rework and the registered merge
 decisions. Its failing list was then worked through, and the second round holds every change
@@ -204,8 +308,7 @@ Endpoint group                                       Endpoints  Worst (ps)  Cell
 The bias cache path into the pass registers missed by at most 71.2 ps in that round and by
 261.8 ps in the second, with no change to its RTL and the clock in reach in both (see Repeatable
 figures).
-The reset net is still unbuffered and misses by 154.8 ps into the coherence queue heads. That net
-is buffered only in placement.
+In the second 1H round the unbuffered reset net missed by 154.8 ps into the coherence queue heads.
 
 Repeatable figures
 ------------------
