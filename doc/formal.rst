@@ -4,8 +4,8 @@ Formal checks
 We check the request tracker, the host egress, the snoop filter's pass
 decision and the memory write side with SymbiYosys. Each harness sits on the
 ports of one unit, drives every input from free solver variables and
-constrains them only by the rules of the unit's interfaces. It looks only at
-ports, never inside the design, so it survives changes to the unit's
+constrains them only by the rules of the unit's interfaces. Every harness but
+the write side's looks only at ports, so it survives changes to the unit's
 internals.
 
 The proof tools take only immediate assertions or a clocked assertion of one
@@ -215,12 +215,41 @@ Memory write side
 every input free, line buffer data one cycle after the read, and counts AW
 handshakes less W handshakes at the ports. Every burst is one beat, so this
 is the count that the design keeps in ``aw_ahead_q``. ``aw_ahead_bounded``
-proves that it never passes ten and that no W leaves before its AW. It is
-one assertion, because ``abc pdr`` shares its time between outputs by the
-clock and did not converge with two on a loaded machine.
-``ak_mem_write_side_chk`` asserts the same bound in simulation. Mutant
-m05 narrows that counter to 7 bits, which differ from the design only from
-128, so this proof stands in place of its waiver.
+proves that it never passes ten and that no W leaves before its AW.
+``ak_mem_write_side_chk`` asserts the same bound in simulation.
+
+The proof is unbounded, by k-induction with ``smtbmc`` and Yices. The port
+count alone is not inductive, so unlike the other harnesses this one reads
+the design's queue counts and counters by hierarchical reference and asserts
+four invariants beside the bound:
+
+========================  ====================================================
+Assertion                 Invariant
+========================  ====================================================
+``ahead_matches_design``  The port count equals ``aw_ahead_q``.
+``queues_within_depth``   The AW, write command and W queue counts and
+                          ``w_reserved_q`` are within their queue depths.
+``commands_balance``      AW queue count + ``aw_ahead_q`` = write command
+                          queue count + ``w_reserved_q``. Both queues are
+                          pushed in the same cycle.
+``reserved_balance``      W queue count + pending slot read + pending table
+                          data = ``w_reserved_q``, and at most one is pending.
+========================  ====================================================
+
+Together they hold the count to at most eight (four commands queued and four
+W slots reserved). Induction closes at depth 1. The base case runs 12 steps
+because the count first reaches eight in step 10. The task takes 5 to 6 s.
+
+We checked on copies outside the tree that the proof can fail:
+
+* ``AHEAD_LIMIT = 7`` fails in step 10 and ``AHEAD_LIMIT = 3`` in step 6,
+  while 8 passes, so the bound is tight.
+* An ``aw_ahead_q`` of 3 bits fails in step 10 on ``ahead_matches_design``
+  and ``commands_balance``.
+* Mutant m05 narrows the counter to 7 bits and passes. The count never
+  passes eight, so the narrow counter equals the wide one in every reachable
+  state. m05 is an equivalent mutant, and this proof stands in place of its
+  waiver.
 
 Results
 -------
@@ -235,8 +264,8 @@ task that ``make formal`` runs was run through it, with ``JOBS=4`` and
 the machine (load average 8 to 10). Those times are in the last column, and
 the Result column is that of this run for every task but ``paths``. The
 bounded tracker and egress tasks use ``abc bmc3`` after ``scorr`` and ``dc2``
-have reduced the model, the filter task ``smtbmc`` with Bitwuzla, the write
-side ``abc pdr`` and the covers ``smtbmc`` with Yices.
+have reduced the model, the filter task ``smtbmc`` with Bitwuzla, and the
+write side and the covers ``smtbmc`` with Yices.
 
 =====================  ==============================  ==========  ==========  ========  ============
 Task                   Assertions                      Kind        Result      Time      make formal
@@ -255,22 +284,21 @@ tracker ``paths``      ``reach_bias_link``,            cover 16    no result   s
                                                                    minutes
 egress                 the six egress properties       depth 12    pass        197 s     9 s
 filter ``exclusive``   the five filter properties      one pass    pass        31 s      2 s
-mem ``ahead``          ``aw_ahead_bounded``            unbounded   time-out    683 s     stopped
-                                                                                         at 1,200 s
+mem ``ahead``          ``aw_ahead_bounded`` and its    unbounded   pass        6 s       6 s
+                       four invariants
 =====================  ==============================  ==========  ==========  ========  ============
 
-In that ``make formal`` run the write side task ran out of its 1,200 s and
-failed, so the run ended with 7 passed and 1 failed. Its harness and the
-write side did not change, and the same task passed in 67 s in a
-``make formal`` run of another checkout of the same commit that morning. ``abc pdr`` takes
-very different times from run to run and under load, so this task can also
-time out at the limit of CI. It was not moved out of the CI list.
+The write side row is from its k-induction harness, which replaced an
+``abc pdr`` proof of the port count alone. That proof took from 33 s to more
+than 1,800 s on the same commit and failed CI on its time limit. Its last
+column is from a ``make formal JOBS=3`` run at a load average of about 12,
+in which every task passed and the tracker's ``drain`` took 1,056 s.
 
 The merged design, with the registered tracker flags and the per-host
 merge places as well, was then run through ``make formal JOBS=8`` on an idle
 machine. Every task passed: filter 3 s, egress 12 s, tracker ``entries``
 135 s, ``order`` 148 s, ``response`` 155 s, ``cover`` 170 s, write side
-155 s and tracker ``drain`` 640 s. The limit of a task is now 1,800 s.
+155 s (still ``abc pdr``) and tracker ``drain`` 640 s. The limit of a task is now 1,800 s.
 
 Every bounded run starts from reset, and depth counts cycles including the
 reset cycle. A bounded pass means that no trace of that length violates the

@@ -120,6 +120,26 @@ module ak_mem_ahead_formal
     end
   end
 
+  // DESIGN STATE
+  // The invariants read the design's counters by hierarchical reference. The
+  // AW and write command queues are pushed in the same cycle, and every W
+  // slot that is reserved is a beat on its way to the W queue or in it.
+  logic [CountWidth-1:0] aw_queued;
+  logic [CountWidth-1:0] aw_ahead;
+  logic [CountWidth-1:0] wcmd_queued;
+  logic [CountWidth-1:0] w_reserved;
+  logic [CountWidth-1:0] w_queued;
+  logic                  slot_pending;
+  logic                  table_pending;
+
+  assign aw_queued     = CountWidth'(u_write_side.u_aw_fifo.count);
+  assign aw_ahead      = CountWidth'(u_write_side.aw_ahead_q);
+  assign wcmd_queued   = CountWidth'(u_write_side.u_wcmd_fifo.count);
+  assign w_reserved    = CountWidth'(u_write_side.w_reserved_q);
+  assign w_queued      = CountWidth'(u_write_side.u_w_fifo.count);
+  assign slot_pending  = u_write_side.slot_read_pending_q;
+  assign table_pending = u_write_side.table_data_pending_q;
+
   // RESET
   logic first_q = 1'b1;
 
@@ -132,10 +152,27 @@ module ak_mem_ahead_formal
       assume (!rst_n);
     end else begin
       assume (rst_n);
-      // One assertion, so that the engine works on a single output.
+
       aw_ahead_bounded :
       assert (ahead_q <= CountWidth'(AHEAD_LIMIT) &&
               (!(wvalid && wready) || ahead_q != '0 || (awvalid && awready)));
+
+      // INDUCTION INVARIANTS
+      ahead_matches_design :
+      assert (ahead_q == aw_ahead);
+
+      queues_within_depth :
+      assert (aw_queued <= CountWidth'(u_write_side.u_aw_fifo.DEPTH) &&
+              wcmd_queued <= CountWidth'(u_write_side.u_wcmd_fifo.DEPTH) &&
+              w_queued <= CountWidth'(u_write_side.u_w_fifo.DEPTH) &&
+              w_reserved <= CountWidth'(u_write_side.u_w_fifo.DEPTH));
+
+      commands_balance :
+      assert (aw_queued + aw_ahead == wcmd_queued + w_reserved);
+
+      reserved_balance :
+      assert (!(slot_pending && table_pending) &&
+              w_queued + CountWidth'(slot_pending) + CountWidth'(table_pending) == w_reserved);
     end
   end
 
