@@ -1,7 +1,11 @@
 BUILD_DIR ?= $(CURDIR)/build
 PYTHON ?= python3
 SEED ?= 1
-JOBS ?= $(shell nproc)
+# One job a core, as far as the available memory holds a full-size module run
+# (JOB_MIB) for each.
+JOB_MIB ?= 2048
+JOBS ?= $(shell awk -v cores=$$(nproc) -v job=$(JOB_MIB) '/^MemAvailable:/ { \
+  jobs = int($$2 / 1024 / job); print (jobs < 1 ? 1 : jobs < cores ? jobs : cores) }' /proc/meminfo)
 TESTS ?=
 BACKEND ?= default
 

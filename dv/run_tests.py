@@ -184,7 +184,8 @@ def known_issue(result, issues):
 # ONE JOB
 def run_command(command, environment, folder, log, seconds):
     """Run in a process group of its own, so that a time-out ends it all.
-    Returns the exit status, None after a time-out, and the CPU seconds."""
+    Returns the exit status, None after a time-out, the CPU seconds and the
+    peak resident memory in MiB of its largest process."""
     log.write(" ".join(command) + "\n")
     log.flush()
     process = subprocess.Popen(command, env=environment, cwd=folder, stdout=log,
@@ -200,7 +201,8 @@ def run_command(command, environment, folder, log, seconds):
     with guard:
         groups.discard(process.pid)
     timed_out = timer.finished.is_set() and process.returncode == -signal.SIGKILL
-    return None if timed_out else process.returncode, usage.ru_utime + usage.ru_stime
+    return (None if timed_out else process.returncode, usage.ru_utime + usage.ru_stime,
+            usage.ru_maxrss / 1024)
 
 
 def stop_everything(signal_number, frame):
@@ -238,10 +240,12 @@ def build(environment, arguments):
             folder.mkdir(parents=True, exist_ok=True)
             start = time.monotonic()
             with open(folder / "build.log", "w") as log:
-                status, cpu = run_command([str(arguments.sim_hook)], environment | {"SIM_STEP": "build"},
-                                     REPO, log, arguments.build_timeout)
+                status, cpu, peak = run_command([str(arguments.sim_hook)],
+                                                environment | {"SIM_STEP": "build"},
+                                                REPO, log, arguments.build_timeout)
             elapsed = time.monotonic() - start
-            print(f"BUILD {folder.name}: {elapsed:.0f} s, {cpu:.0f} s CPU, exit {status}",
+            print(f"BUILD {folder.name}: {elapsed:.0f} s, {cpu:.0f} s CPU, {peak:.0f} MiB, "
+                  f"exit {status}",
                   flush=True)
             build_status[folder] = (None if status == 0 else
                                     f"build time-out after {arguments.build_timeout:.0f} s"
@@ -308,9 +312,9 @@ def run_job(job, test, arguments):
     limit = job.timeout * arguments.timeout_scale
     start = time.monotonic()
     with open(log_path, "w") as log:
-        status, cpu = run_command([str(arguments.sim_hook)], environment | {"SIM_STEP": "run"},
-                                  workdir, log, limit)
-    (workdir / "seconds").write_text(f"{time.monotonic() - start:.0f} {cpu:.0f}\n")
+        status, cpu, peak = run_command([str(arguments.sim_hook)], environment | {"SIM_STEP": "run"},
+                                        workdir, log, limit)
+    (workdir / "seconds").write_text(f"{time.monotonic() - start:.0f} {cpu:.0f} {peak:.0f}\n")
     if status is None:
         return failure(f"run time-out after {limit:.0f} s")
     if not results_file.is_file():
@@ -340,8 +344,9 @@ def timed_job(job, test, arguments):
     except Exception as error:
         results = [Result(job.module, test or "", job.label, False, f"runner error: {error!r}")]
     seconds = arguments.build_dir / job.label / job.module / "seconds"
-    elapsed, cpu = map(float, seconds.read_text().split()) if seconds.is_file() else (0.0, 0.0)
-    return results, elapsed, cpu
+    elapsed, cpu, peak = (map(float, seconds.read_text().split()) if seconds.is_file()
+                          else (0.0, 0.0, 0.0))
+    return results, elapsed, cpu, peak
 
 
 # MAIN
@@ -421,9 +426,10 @@ def main():
         futures = {pool.submit(timed_job, job, test, arguments): job for job, test in selected}
         for future in as_completed(futures):
             job = futures[future]
-            job_results, elapsed, cpu = future.result()
+            job_results, elapsed, cpu, peak = future.result()
             seconds[f"{job.module}[{job.label}]"] = round(elapsed)
-            print(f"TIME  {job.module}[{job.label}]: {elapsed:.0f} s, {cpu:.0f} s CPU", flush=True)
+            print(f"TIME  {job.module}[{job.label}]: {elapsed:.0f} s, {cpu:.0f} s CPU, "
+                  f"{peak:.0f} MiB", flush=True)
             for result in job_results:
                 results.append(result)
                 listed = known_issue(result, issues)
