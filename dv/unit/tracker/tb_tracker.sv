@@ -145,6 +145,118 @@ module tb_tracker
     output logic evt_mem_write
 );
 
+  // INPUT REGISTERS
+  // The bench writes each cycle's inputs at the falling edge before it, and
+  // they reach the tracker here at the rising edge. The design then settles
+  // once per cycle instead of a second time after the bench's writes.
+  logic [NumLanes-1:0]                                         alloc_valid_q;
+  logic [NumLanes-1:0][1:0]                                    alloc_source_q;
+  logic [NumLanes-1:0][HostTagWidth-1:0]                       alloc_tag_q;
+  logic [NumLanes-1:0][3:0]                                    alloc_op_q;
+  logic [NumLanes-1:0][LineAddrWidth-1:0]                      alloc_line_q;
+  logic [NumLanes-1:0][LineOffsetWidth-1:0]                    alloc_offset_q;
+  logic [NumLanes-1:0][3:0]                                    alloc_amo_op_q;
+  logic [NumLanes-1:0][1:0]                                    alloc_amo_size_q;
+  logic [NumLanes-1:0]                                         alloc_poison_q;
+  logic [NumLanes-1:0]                                         alloc_shared_q;
+  logic [NumLanes-1:0]                                         fill_valid_q;
+  logic [NumLanes-1:0][EntryWidth-1:0]                         fill_entry_q;
+  logic [FilterBanks-1:0]                                      pass_ready_q;
+  logic [FilterResultPorts-1:0]                                result_valid_q;
+  logic [FilterResultPorts-1:0][EntryWidth-1:0]                result_entry_q;
+  logic [FilterResultPorts-1:0][2:0]                           result_status_q;
+  logic [FilterResultPorts-1:0][NumHosts-1:0]                  result_snoop_hosts_q;
+  logic [FilterResultPorts-1:0][NumHosts-1:0]                  result_snoop_excl_q;
+  logic [FilterResultPorts-1:0][1:0]                           result_grant_q;
+  logic [FilterResultPorts-1:0]                                result_holds_way_q;
+  logic [FilterResultPorts-1:0][FilterSetWidthMax-1:0]         result_set_q;
+  logic [FilterResultPorts-1:0][FilterWayWidth-1:0]            result_way_q;
+  logic [FilterResultPorts-1:0]                                result_requester_excl_q;
+  logic [FilterResultPorts-1:0][LineAddrWidth-1:0]             result_victim_line_q;
+  logic [FilterResultPorts-1:0][FilterWayWidth-1:0]            result_victim_way_q;
+  logic [FilterResultPorts-1:0][FilterSetWidthMax-1:0]         busy_query_set_q;
+  logic                                                        snoop_ready_q;
+  logic                                                        done_valid_q;
+  logic [EntryWidth-1:0]                                       done_entry_q;
+  logic                                                        done_dirty_q;
+  logic                                                        done_poison_q;
+  logic                                                        done_timed_out_q;
+  logic                                                        land_valid_q;
+  logic [EntryWidth-1:0]                                       land_entry_q;
+  logic [NumHosts-1:0][QuarantineSlots-1:0]                    quarantine_valid_q;
+  logic [NumHosts-1:0][QuarantineSlots-1:0][LineAddrWidth-1:0] quarantine_line_q;
+  logic [NumMemChannels-1:0]                                   rd_ready_q;
+  logic [NumMemChannels-1:0]                                   wr_ready_q;
+  logic [NumMemChannels-1:0]                                   cpl_rd_valid_q;
+  logic [NumMemChannels-1:0][EntryWidth-1:0]                   cpl_rd_entry_q;
+  logic [NumMemChannels-1:0]                                   cpl_rd_poison_q;
+  logic [NumMemChannels-1:0]                                   cpl_rd_error_q;
+  logic [NumMemChannels-1:0]                                   cpl_wr_valid_q;
+  logic [NumMemChannels-1:0][EntryWidth-1:0]                   cpl_wr_entry_q;
+  logic [NumMemChannels-1:0]                                   cpl_wr_error_q;
+  logic                                                        amo_issue_ready_q;
+  logic                                                        amo_done_valid_q;
+  logic [EntryWidth-1:0]                                       amo_done_entry_q;
+  logic                                                        amo_done_wrote_q;
+  logic                                                        amo_done_poison_q;
+  logic [NumLanes-1:0]                                         rsp_ready_q;
+  logic                                                        elog_ready_q;
+
+  always_ff @(posedge clk) begin
+    alloc_valid_q           <= alloc_valid;
+    alloc_source_q          <= alloc_source;
+    alloc_tag_q             <= alloc_tag;
+    alloc_op_q              <= alloc_op;
+    alloc_line_q            <= alloc_line;
+    alloc_offset_q          <= alloc_offset;
+    alloc_amo_op_q          <= alloc_amo_op;
+    alloc_amo_size_q        <= alloc_amo_size;
+    alloc_poison_q          <= alloc_poison;
+    alloc_shared_q          <= alloc_shared;
+    fill_valid_q            <= fill_valid;
+    fill_entry_q            <= fill_entry;
+    pass_ready_q            <= pass_ready;
+    result_valid_q          <= result_valid;
+    result_entry_q          <= result_entry;
+    result_status_q         <= result_status;
+    result_snoop_hosts_q    <= result_snoop_hosts;
+    result_snoop_excl_q     <= result_snoop_excl;
+    result_grant_q          <= result_grant;
+    result_holds_way_q      <= result_holds_way;
+    result_set_q            <= result_set;
+    result_way_q            <= result_way;
+    result_requester_excl_q <= result_requester_excl;
+    result_victim_line_q    <= result_victim_line;
+    result_victim_way_q     <= result_victim_way;
+    busy_query_set_q        <= busy_query_set;
+    snoop_ready_q           <= snoop_ready;
+    done_valid_q            <= done_valid;
+    done_entry_q            <= done_entry;
+    done_dirty_q            <= done_dirty;
+    done_poison_q           <= done_poison;
+    done_timed_out_q        <= done_timed_out;
+    land_valid_q            <= land_valid;
+    land_entry_q            <= land_entry;
+    quarantine_valid_q      <= quarantine_valid;
+    quarantine_line_q       <= quarantine_line;
+    rd_ready_q              <= rd_ready;
+    wr_ready_q              <= wr_ready;
+    cpl_rd_valid_q          <= cpl_rd_valid;
+    cpl_rd_entry_q          <= cpl_rd_entry;
+    cpl_rd_poison_q         <= cpl_rd_poison;
+    cpl_rd_error_q          <= cpl_rd_error;
+    cpl_wr_valid_q          <= cpl_wr_valid;
+    cpl_wr_entry_q          <= cpl_wr_entry;
+    cpl_wr_error_q          <= cpl_wr_error;
+    amo_issue_ready_q       <= amo_issue_ready;
+    amo_done_valid_q        <= amo_done_valid;
+    amo_done_entry_q        <= amo_done_entry;
+    amo_done_wrote_q        <= amo_done_wrote;
+    amo_done_poison_q       <= amo_done_poison;
+    rsp_ready_q             <= rsp_ready;
+    elog_ready_q            <= elog_ready;
+  end
+
   cfg_t cfg;
 
   ak_alloc_if alloc[NumLanes] ();
@@ -173,20 +285,21 @@ module tb_tracker
 
   // LANES AND RESPONSES
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-    assign alloc[lane].valid           = alloc_valid[lane];
-    assign alloc[lane].req.source      = source_e'(alloc_source[lane]);
-    assign alloc[lane].req.tag         = alloc_tag[lane];
-    assign alloc[lane].req.op          = trk_op_e'(alloc_op[lane]);
-    assign alloc[lane].req.line        = alloc_line[lane];
-    assign alloc[lane].req.offset      = alloc_offset[lane];
-    assign alloc[lane].req.amo_op      = amo_op_e'(alloc_amo_op[lane]);
-    assign alloc[lane].req.amo_size    = amo_size_e'(alloc_amo_size[lane]);
-    assign alloc[lane].req.poison      = alloc_poison[lane];
-    assign alloc[lane].req.has_data    = alloc_op[lane] == 4'(TrkWr) || alloc_op[lane] == 4'(TrkWrEvict);
-    assign alloc[lane].req.has_operand = alloc_op[lane] == 4'(TrkAtomic);
-    assign alloc[lane].req.shared      = alloc_shared[lane];
-    assign alloc[lane].fill_valid      = fill_valid[lane];
-    assign alloc[lane].fill_entry      = fill_entry[lane];
+    assign alloc[lane].valid           = alloc_valid_q[lane];
+    assign alloc[lane].req.source      = source_e'(alloc_source_q[lane]);
+    assign alloc[lane].req.tag         = alloc_tag_q[lane];
+    assign alloc[lane].req.op          = trk_op_e'(alloc_op_q[lane]);
+    assign alloc[lane].req.line        = alloc_line_q[lane];
+    assign alloc[lane].req.offset      = alloc_offset_q[lane];
+    assign alloc[lane].req.amo_op      = amo_op_e'(alloc_amo_op_q[lane]);
+    assign alloc[lane].req.amo_size    = amo_size_e'(alloc_amo_size_q[lane]);
+    assign alloc[lane].req.poison      = alloc_poison_q[lane];
+    assign alloc[lane].req.has_data    = alloc_op_q[lane] == 4'(TrkWr) ||
+                                         alloc_op_q[lane] == 4'(TrkWrEvict);
+    assign alloc[lane].req.has_operand = alloc_op_q[lane] == 4'(TrkAtomic);
+    assign alloc[lane].req.shared      = alloc_shared_q[lane];
+    assign alloc[lane].fill_valid      = fill_valid_q[lane];
+    assign alloc[lane].fill_entry      = fill_entry_q[lane];
     assign alloc_ready[lane]           = alloc[lane].ready;
     assign alloc_ready_writeback[lane] = alloc[lane].ready_writeback;
     assign alloc_entry[lane]           = alloc[lane].entry;
@@ -194,7 +307,7 @@ module tb_tracker
     assign route_entry[lane]           = alloc[lane].route_entry;
     assign route_slot[lane]            = alloc[lane].route_slot;
 
-    assign response[lane].ready        = rsp_ready[lane];
+    assign response[lane].ready        = rsp_ready_q[lane];
     assign rsp_valid[lane]             = response[lane].valid;
     assign rsp_source[lane]            = response[lane].rsp.source;
     assign rsp_tag[lane]               = response[lane].rsp.tag;
@@ -207,31 +320,31 @@ module tb_tracker
 
   // MEMORY
   for (genvar channel = 0; channel < NumMemChannels; channel++) begin : g_channel
-    assign rd_cmd[channel].ready  = rd_ready[channel];
+    assign rd_cmd[channel].ready  = rd_ready_q[channel];
     assign rd_valid[channel]      = rd_cmd[channel].valid;
     assign rd_entry[channel]      = rd_cmd[channel].entry;
     assign rd_line[channel]       = rd_cmd[channel].line;
-    assign wr_cmd[channel].ready  = wr_ready[channel];
+    assign wr_cmd[channel].ready  = wr_ready_q[channel];
     assign wr_valid[channel]      = wr_cmd[channel].valid;
     assign wr_entry[channel]      = wr_cmd[channel].entry;
     assign wr_line[channel]       = wr_cmd[channel].line;
     assign wr_poison[channel]     = wr_cmd[channel].poison;
 
-    assign cpl[channel].rd_valid  = cpl_rd_valid[channel];
-    assign cpl[channel].rd_entry  = cpl_rd_entry[channel];
-    assign cpl[channel].rd_poison = cpl_rd_poison[channel];
-    assign cpl[channel].rd_error  = cpl_rd_error[channel];
-    assign cpl[channel].wr_valid  = cpl_wr_valid[channel];
-    assign cpl[channel].wr_entry  = cpl_wr_entry[channel];
-    assign cpl[channel].wr_error  = cpl_wr_error[channel];
+    assign cpl[channel].rd_valid  = cpl_rd_valid_q[channel];
+    assign cpl[channel].rd_entry  = cpl_rd_entry_q[channel];
+    assign cpl[channel].rd_poison = cpl_rd_poison_q[channel];
+    assign cpl[channel].rd_error  = cpl_rd_error_q[channel];
+    assign cpl[channel].wr_valid  = cpl_wr_valid_q[channel];
+    assign cpl[channel].wr_entry  = cpl_wr_entry_q[channel];
+    assign cpl[channel].wr_error  = cpl_wr_error_q[channel];
   end
 
   // ATOMIC UNIT
-  assign amo.issue_ready       = amo_issue_ready;
-  assign amo.done_valid        = amo_done_valid;
-  assign amo.done.entry        = amo_done_entry;
-  assign amo.done.wrote        = amo_done_wrote;
-  assign amo.done.poison       = amo_done_poison;
+  assign amo.issue_ready       = amo_issue_ready_q;
+  assign amo.done_valid        = amo_done_valid_q;
+  assign amo.done.entry        = amo_done_entry_q;
+  assign amo.done.wrote        = amo_done_wrote_q;
+  assign amo.done.poison       = amo_done_poison_q;
   assign amo_issue_valid       = amo.issue_valid;
   assign amo_issue_entry       = amo.issue.entry;
   assign amo_issue_source      = amo.issue.source;
@@ -245,7 +358,7 @@ module tb_tracker
 
   // SNOOP FILTER
   for (genvar bank = 0; bank < FilterBanks; bank++) begin : g_bank
-    assign filter.pass_ready[bank] = pass_ready[bank];
+    assign filter.pass_ready[bank] = pass_ready_q[bank];
     assign pass_valid[bank]        = filter.pass_valid[bank];
     assign pass_entry[bank]        = filter.pass[bank].entry;
     assign pass_source[bank]       = filter.pass[bank].source;
@@ -255,41 +368,41 @@ module tb_tracker
   end
 
   for (genvar port = 0; port < FilterResultPorts; port++) begin : g_result
-    assign filter.result_valid[port]          = result_valid[port];
-    assign filter.result[port].entry          = result_entry[port];
-    assign filter.result[port].status         = pass_status_e'(result_status[port]);
-    assign filter.result[port].snoop_hosts    = result_snoop_hosts[port];
-    assign filter.result[port].snoop_excl     = result_snoop_excl[port];
-    assign filter.result[port].grant          = grant_state_e'(result_grant[port]);
-    assign filter.result[port].holds_way      = result_holds_way[port];
-    assign filter.result[port].set            = result_set[port];
-    assign filter.result[port].way            = result_way[port];
-    assign filter.result[port].requester_excl = result_requester_excl[port];
+    assign filter.result_valid[port]          = result_valid_q[port];
+    assign filter.result[port].entry          = result_entry_q[port];
+    assign filter.result[port].status         = pass_status_e'(result_status_q[port]);
+    assign filter.result[port].snoop_hosts    = result_snoop_hosts_q[port];
+    assign filter.result[port].snoop_excl     = result_snoop_excl_q[port];
+    assign filter.result[port].grant          = grant_state_e'(result_grant_q[port]);
+    assign filter.result[port].holds_way      = result_holds_way_q[port];
+    assign filter.result[port].set            = result_set_q[port];
+    assign filter.result[port].way            = result_way_q[port];
+    assign filter.result[port].requester_excl = result_requester_excl_q[port];
     assign filter.result[port].held           = 1'b0;
-    assign filter.result[port].victim_line    = result_victim_line[port];
-    assign filter.result[port].victim_way     = result_victim_way[port];
+    assign filter.result[port].victim_line    = result_victim_line_q[port];
+    assign filter.result[port].victim_way     = result_victim_way_q[port];
     assign filter.busy_query_valid[port]      = 1'b1;
-    assign filter.busy_query_set[port]        = busy_query_set[port];
+    assign filter.busy_query_set[port]        = busy_query_set_q[port];
     assign busy_ways[port]                    = filter.busy_ways[port];
   end
 
   assign filter.init_done          = filter_init_done;
 
   // BACK-INVALIDATE ENGINE
-  assign snoop.req_ready            = snoop_ready;
+  assign snoop.req_ready            = snoop_ready_q;
   assign snoop_valid                = snoop.req_valid;
   assign snoop_entry                = snoop.req.entry;
   assign snoop_hosts                = snoop.req.hosts;
   assign snoop_excl                 = snoop.req.excl_hosts;
   assign snoop_land_dirty           = snoop.req.land_dirty;
   assign snoop_line                 = snoop.req.line;
-  assign snoop.done_valid           = done_valid;
-  assign snoop.done.entry           = done_entry;
-  assign snoop.done.dirty           = done_dirty;
-  assign snoop.done.poison          = done_poison;
-  assign snoop.done.timed_out       = done_timed_out;
-  assign snoop.land_valid           = land_valid;
-  assign snoop.land_entry           = land_entry;
+  assign snoop.done_valid           = done_valid_q;
+  assign snoop.done.entry           = done_entry_q;
+  assign snoop.done.dirty           = done_dirty_q;
+  assign snoop.done.poison          = done_poison_q;
+  assign snoop.done.timed_out       = done_timed_out_q;
+  assign snoop.land_valid           = land_valid_q;
+  assign snoop.land_entry           = land_entry_q;
   assign land_ready                 = snoop.land_ready;
   assign wb_check_valid             = snoop.wb_check_valid;
   assign wb_check_host              = snoop.wb_check_host;
@@ -302,8 +415,8 @@ module tb_tracker
     snoop.wb_check_quarantined = 1'b0;
     for (int host = 0; host < NumHosts; host++) begin
       for (int slot = 0; slot < QuarantineSlots; slot++) begin
-        if (snoop.wb_check_host[host] && quarantine_valid[host][slot] &&
-            quarantine_line[host][slot] == snoop.wb_check_line) begin
+        if (snoop.wb_check_host[host] && quarantine_valid_q[host][slot] &&
+            quarantine_line_q[host][slot] == snoop.wb_check_line) begin
           snoop.wb_check_quarantined = 1'b1;
         end
       end
@@ -311,7 +424,7 @@ module tb_tracker
   end
 
   // ERROR LOG
-  assign elog.ready            = elog_ready;
+  assign elog.ready            = elog_ready_q;
   assign elog_valid            = elog.valid;
   assign elog_class            = elog.entry.class_id;
   assign elog_source           = elog.entry.source;

@@ -4,7 +4,8 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.handle import _GPISetAction
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 NUM_LANES = 2
 NUM_CHANNELS = 2
@@ -58,23 +59,18 @@ SRC_HOST1 = 1
 SRC_ACCEL = 2
 SRC_INTERNAL = 3
 
+DEPOSIT = _GPISetAction.DEPOSIT.value
+
+RESULT_WIDTHS = {"valid": 1, "entry": ENTRY_W, "status": 3, "snoop_hosts": 2, "snoop_excl": 2,
+                 "grant": 2, "holds_way": 1, "set": SET_W, "way": WAY_W, "requester_excl": 1,
+                 "victim_line": LINE_W, "victim_way": WAY_W}
+
 
 def pack(values, width):
     word = 0
     for index, value in enumerate(values):
         word |= (value & ((1 << width) - 1)) << (index * width)
     return word
-
-
-# Values read in the current sampling step, each port read once
-SAMPLED = {}
-
-
-def lane_value(handle, width, index):
-    bits = SAMPLED.get(handle)
-    if bits is None:
-        bits = SAMPLED[handle] = str(handle.value)
-    return int(bits[len(bits) - (index + 1) * width: len(bits) - index * width], 2)
 
 
 def channel_of(line):
@@ -339,7 +335,9 @@ class TrackerBench:
         self.by_entry = {}
         self.line_order = {}
         self.driven = {}
-        self.handles = {}
+        self.ports = {}
+        self.widths = {}
+        self.sampled = {}
         self.open_lines = set()    # lines whose order holds a request
         self.first_open = 0        # requests before this index are retired
         self.line_history = {}
@@ -426,30 +424,60 @@ class TrackerBench:
     def golden_of(self, line):
         return self.golden.setdefault(line, (0, False))
 
-    # PORT WRITES
-    # A port keeps its value between writes, so a write of the value it holds
-    # is skipped, and handles are looked up once.
+    # PORT ACCESS
+    # The bench reads and writes its ports through their simulator objects,
+    # which skips cocotb's value conversion on the forty or so accesses of a
+    # cycle. Writes land at once, so only the inputs that the wrapper
+    # registers are driven this way, and only away from the rising edge.
+    def port(self, path):
+        handle = self.ports.get(path)
+        if handle is None:
+            handle = self.dut
+            for name in path.split("."):
+                handle = getattr(handle, name)
+            self.widths[path] = len(handle)
+            handle = self.ports[path] = handle._handle
+        return handle
+
     def put(self, name, value):
+        # A port keeps its value between writes, so an unchanged value is not written
         if self.driven.get(name) != value:
-            handle = self.handles.get(name)
-            if handle is None:
-                handle = self.handles[name] = getattr(self.dut, name)
-            handle.value = value
+            handle = self.port(name)
+            width = self.widths[name]
+            if width <= 32:
+                handle.set_signal_val_int(DEPOSIT, value)
+            else:
+                handle.set_signal_val_binstr(DEPOSIT, format(value, f"0{width}b"))
             self.driven[name] = value
+
+    def bits(self, path):
+        # Each port is read once per sampling step
+        value = self.sampled.get(path)
+        if value is None:
+            value = self.sampled[path] = self.port(path).get_signal_val_binstr()
+        return value
+
+    def read(self, path):
+        return int(self.bits(path), 2)
+
+    def lane_value(self, path, width, index):
+        bits = self.bits(path)
+        end = len(bits) - index * width
+        return int(bits[end - width:end], 2)
 
     # START
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        self.put("rst_n", 0)
-        self.put("quota_max0", self.trackers)
-        self.put("quota_max1", self.trackers)
-        self.put("internal_reserve", 0)
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns", impl="gpi").start())
+        dut.rst_n.value = 0
+        dut.quota_max0.value = self.trackers
+        dut.quota_max1.value = self.trackers
+        dut.internal_reserve.value = 0
         self.filter = FilterModel(self.knobs.filter_sets, self.knobs.filter_ways)
         self.drive_idle()
         for _ in range(4):
             await RisingEdge(dut.clk)
-        self.put("rst_n", 1)
+        dut.rst_n.value = 1
         await RisingEdge(dut.clk)
         await ReadOnly()
         self.check(int(dut.init_done.value) == 1, "init_done not raised a cycle after reset")
@@ -457,7 +485,6 @@ class TrackerBench:
         cocotb.start_soon(self.run())
 
     def drive_idle(self):
-        dut = self.dut
         for name in ("alloc_valid", "alloc_source", "alloc_tag", "alloc_op", "alloc_line",
                      "alloc_offset", "alloc_amo_op", "alloc_amo_size", "alloc_poison",
                      "alloc_shared", "fill_valid", "fill_entry", "cpl_rd_valid", "cpl_rd_entry",
@@ -551,18 +578,23 @@ class TrackerBench:
         self.scripted[lane].append(request)
 
     # CYCLE LOOP
+    # The inputs of a cycle are written at the falling edge before it and
+    # registered by the wrapper at the rising edge, so the tracker sees them
+    # change together with its own registers and settles once per cycle. A
+    # request that a test scripts after a rising edge is therefore offered
+    # from the next rising edge on.
     async def run(self):
         dut = self.dut
         while True:
-            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
             self.cycle += 1
             self.drive()
+            await RisingEdge(dut.clk)
             await ReadOnly()
-            SAMPLED.clear()
+            self.sampled.clear()
             self.sample()
 
     def drive(self):
-        dut = self.dut
         knobs = self.knobs
         now = self.cycle
 
@@ -591,9 +623,7 @@ class TrackerBench:
                 self.script(host, request)
 
         # lanes
-        valid = [0, 0]
-        fields = {name: [0, 0] for name in ("source", "tag", "op", "line", "offset", "amo_op",
-                                            "amo_size", "poison", "shared")}
+        valid = source = tag = op = line = offset = amo_op = amo_size = poison = shared = 0
         for lane in range(NUM_LANES):
             if self.presented[lane] is None:
                 if self.scripted[lane]:
@@ -605,37 +635,43 @@ class TrackerBench:
                         self.presented[lane] = self.make_request(lane)
             request = self.presented[lane]
             if request is not None:
-                valid[lane] = 1
-                for name in fields:
-                    fields[name][lane] = int(getattr(request, name))
-        self.put("alloc_valid", pack(valid, 1))
-        self.put("alloc_source", pack(fields["source"], 2))
-        self.put("alloc_tag", pack(fields["tag"], TAG_W))
-        self.put("alloc_op", pack(fields["op"], 4))
-        self.put("alloc_line", pack(fields["line"], LINE_W))
-        self.put("alloc_offset", pack(fields["offset"], 6))
-        self.put("alloc_amo_op", pack(fields["amo_op"], 4))
-        self.put("alloc_amo_size", pack(fields["amo_size"], 2))
-        self.put("alloc_poison", pack(fields["poison"], 1))
-        self.put("alloc_shared", pack(fields["shared"], 1))
+                valid |= 1 << lane
+                source |= request.source << 2 * lane
+                tag |= request.tag << TAG_W * lane
+                op |= request.op << 4 * lane
+                line |= request.line << LINE_W * lane
+                offset |= request.offset << 6 * lane
+                amo_op |= request.amo_op << 4 * lane
+                amo_size |= request.amo_size << 2 * lane
+                poison |= int(request.poison) << lane
+                shared |= request.shared << lane
+        self.put("alloc_valid", valid)
+        self.put("alloc_source", source)
+        self.put("alloc_tag", tag)
+        self.put("alloc_op", op)
+        self.put("alloc_line", line)
+        self.put("alloc_offset", offset)
+        self.put("alloc_amo_op", amo_op)
+        self.put("alloc_amo_size", amo_size)
+        self.put("alloc_poison", poison)
+        self.put("alloc_shared", shared)
 
         # slot fills, in order per lane; a writeback fills after its route
-        fill_valid = [0, 0]
-        fill_entry = [0, 0]
+        fill_valid = fill_entry = 0
         for lane in range(NUM_LANES):
             if self.fills[lane] and self.fills[lane][0][0] <= now:
                 _, request, slot_owner = self.fills[lane].pop(0)
                 request.filled = True
-                fill_valid[lane] = 1
-                fill_entry[lane] = request.entry
+                fill_valid |= 1 << lane
+                fill_entry |= request.entry << ENTRY_W * lane
                 if request.op == OP_WR:
                     request.slot = (request.value, request.poison)
                 elif request.op == OP_WR_EVICT and slot_owner is not None:
                     slot_owner.slot = (request.value, request.poison)
                     if slot_owner is not request:
                         slot_owner.merge_done = True
-        self.put("fill_valid", pack(fill_valid, 1))
-        self.put("fill_entry", pack(fill_entry, ENTRY_W))
+        self.put("fill_valid", fill_valid)
+        self.put("fill_entry", fill_entry)
 
         self.drive_memory()
         self.drive_atomic()
@@ -656,11 +692,10 @@ class TrackerBench:
         self.put("elog_ready", int(random.random() < knobs.elog_ready_prob))
 
     def drive_memory(self):
-        dut = self.dut
         knobs = self.knobs
         now = self.cycle
-        values = {name: [0, 0] for name in ("rd_valid", "rd_entry", "rd_poison", "rd_error",
-                                            "wr_valid", "wr_entry", "wr_error")}
+        values = dict.fromkeys(("rd_valid", "rd_entry", "rd_poison", "rd_error", "wr_valid",
+                                "wr_entry", "wr_error"), 0)
         if knobs.hold_all_memory:
             held_lines = None
         else:
@@ -681,10 +716,10 @@ class TrackerBench:
                 poison = poison or stored_poison
                 request.mem_poison = poison
                 request.slot = (value, poison)
-                values["rd_valid"][channel] = 1
-                values["rd_entry"][channel] = request.entry
-                values["rd_poison"][channel] = int(poison)
-                values["rd_error"][channel] = int(error)
+                values["rd_valid"] |= 1 << channel
+                values["rd_entry"] |= request.entry << ENTRY_W * channel
+                values["rd_poison"] |= int(poison) << channel
+                values["rd_error"] |= int(error) << channel
                 if poison:
                     self.expected_elog.append(
                         (ELOG_MEM_READ_ERR if error else ELOG_MEM_POISON, request.source,
@@ -702,17 +737,16 @@ class TrackerBench:
                 error = random.random() < knobs.write_error_prob
                 request.wr_done = True
                 self.memory[request.line] = request.wr_value
-                values["wr_valid"][channel] = 1
-                values["wr_entry"][channel] = request.entry
-                values["wr_error"][channel] = int(error)
+                values["wr_valid"] |= 1 << channel
+                values["wr_entry"] |= request.entry << ENTRY_W * channel
+                values["wr_error"] |= int(error) << channel
                 if error:
                     self.expected_elog.append(
                         (ELOG_MEM_WRITE_ERR, request.source, request.tag, request.line << 6))
-        for name, pair in values.items():
-            self.put("cpl_" + name, pack(pair, ENTRY_W if name.endswith("entry") else 1))
+        for name, value in values.items():
+            self.put("cpl_" + name, value)
 
     def drive_atomic(self):
-        dut = self.dut
         # The stand-in's stages advance only in cycles its issue port is
         # ready, as the atomic unit's do, so an operation never completes
         # while a claimed successor still waits to go in behind it.
@@ -741,7 +775,6 @@ class TrackerBench:
 
     # FILTER STAND-IN
     def drive_filter(self):
-        dut = self.dut
         knobs = self.knobs
         now = self.cycle
         self.pass_ready = pack([int(random.random() < knobs.pass_ready_prob)
@@ -757,9 +790,10 @@ class TrackerBench:
             query[port] = self.filter.set_of(request.line)
         self.put("busy_query_set", pack(query, SET_W))
 
-        fields = {name: [0, 0] for name in ("valid", "entry", "status", "snoop_hosts",
-                                            "snoop_excl", "grant", "holds_way", "set", "way",
-                                            "requester_excl", "victim_line", "victim_way")}
+        # no answers, ports already idle
+        if not self.results and not self.driven["result_valid"]:
+            return
+        fields = {name: [0, 0] for name in RESULT_WIDTHS}
         for port in range(RESULT_PORTS):
             if not self.results:
                 break
@@ -777,10 +811,8 @@ class TrackerBench:
             fields["victim_line"][port] = result["victim_line"]
             fields["victim_way"][port] = result["victim_way"]
             self.on_result(request, result)
-        widths = {"entry": ENTRY_W, "status": 3, "snoop_hosts": 2, "snoop_excl": 2, "grant": 2,
-                  "set": SET_W, "way": WAY_W, "victim_line": LINE_W, "victim_way": WAY_W}
         for name, pair in fields.items():
-            self.put("result_" + name, pack(pair, widths.get(name, 1)))
+            self.put("result_" + name, pack(pair, RESULT_WIDTHS[name]))
 
     def on_pass(self, bank, entry, source, op, line, shared):
         request = self.request_at(entry, "filter pass")
@@ -876,7 +908,6 @@ class TrackerBench:
 
     # SNOOP ENGINE STAND-IN
     def drive_engine(self):
-        dut = self.dut
         knobs = self.knobs
         now = self.cycle
         self.put("snoop_ready", int(random.random() < knobs.snoop_ready_prob))
@@ -952,15 +983,17 @@ class TrackerBench:
         else:
             self.put("done_valid", 0)
 
-        valid = [[0] * QUARANTINE_SLOTS for _ in range(NUM_HOSTS)]
-        lines = [[0] * QUARANTINE_SLOTS for _ in range(NUM_HOSTS)]
-        for host in range(NUM_HOSTS):
-            for slot, line in enumerate(sorted(self.quarantine[host])[:QUARANTINE_SLOTS]):
-                valid[host][slot] = 1
-                lines[host][slot] = line
-        self.put("quarantine_valid", pack([pack(row, 1) for row in valid], QUARANTINE_SLOTS))
-        self.put("quarantine_line", pack([pack(row, LINE_W) for row in lines],
-                                         QUARANTINE_SLOTS * LINE_W))
+        # quarantined lines
+        if any(self.quarantine) or self.driven["quarantine_valid"]:
+            valid = [[0] * QUARANTINE_SLOTS for _ in range(NUM_HOSTS)]
+            lines = [[0] * QUARANTINE_SLOTS for _ in range(NUM_HOSTS)]
+            for host in range(NUM_HOSTS):
+                for slot, line in enumerate(sorted(self.quarantine[host])[:QUARANTINE_SLOTS]):
+                    valid[host][slot] = 1
+                    lines[host][slot] = line
+            self.put("quarantine_valid", pack([pack(row, 1) for row in valid], QUARANTINE_SLOTS))
+            self.put("quarantine_line", pack([pack(row, LINE_W) for row in lines],
+                                             QUARANTINE_SLOTS * LINE_W))
 
     def writeback_passed(self, writeback):
         """A snoop response may go once this earlier writeback is allocated and routed."""
@@ -1006,45 +1039,44 @@ class TrackerBench:
         self.dones.append((snoop, True, timed_out))
 
     def read_in_flight(self, request):
-        dut = self.dut
-        rd_valid = int(dut.rd_valid.value)
+        rd_valid = self.read("rd_valid")
         for channel in range(NUM_CHANNELS):
-            if rd_valid >> channel & 1 and lane_value(dut.rd_entry, ENTRY_W, channel) == request.entry:
+            if (rd_valid >> channel & 1
+                    and self.lane_value("rd_entry", ENTRY_W, channel) == request.entry):
                 return True
         return request.rd_issued and not request.rd_done
 
     # SAMPLING
     def sample(self):
-        dut = self.dut
         now = self.cycle
 
         # commit monitor shows last cycle's allocations
-        monitor = dut.u_dut.u_commit_mon
-        commit_valid = int(monitor.commit_valid.value)
+        monitor = "u_dut.u_commit_mon."
+        commit_valid = self.read(monitor + "commit_valid")
         for lane in range(NUM_LANES):
             if commit_valid >> lane & 1:
-                self.commit_seen.append((lane_value(monitor.commit_tag, TAG_W, lane),
-                                         lane_value(monitor.commit_line, LINE_W, lane)))
+                self.commit_seen.append((self.lane_value(monitor + "commit_tag", TAG_W, lane),
+                                         self.lane_value(monitor + "commit_line", LINE_W, lane)))
 
         # Inputs are taken from what the testbench drove, outputs are read
         driven = self.driven
 
         # allocation, lane 0 first, then a recall in lane 1's slot
         alloc_valid = driven["alloc_valid"]
-        alloc_ready = int(dut.alloc_ready.value)
-        alloc_ready_writeback = int(dut.alloc_ready_writeback.value)
+        alloc_ready = self.read("alloc_ready")
+        alloc_ready_writeback = self.read("alloc_ready_writeback")
         for lane in range(NUM_LANES):
             request = self.presented[lane]
             ready = alloc_ready_writeback if request is not None and request.op in WRITEBACKS \
                 else alloc_ready
             if alloc_valid >> lane & ready >> lane & 1:
                 self.presented[lane] = None
-                entry = lane_value(dut.alloc_entry, ENTRY_W, lane)
+                entry = self.lane_value("alloc_entry", ENTRY_W, lane)
                 self.allocate(request, entry)
                 self.alloc_log.append((request.tag, request.line))
                 if request.needs_fill and request.op != OP_WR_EVICT:
                     self.queue_fill(lane, request, request)
-        if int(dut.u_dut.recall_take.value):
+        if self.read("u_dut.recall_take"):
             self.check(self.victims, "recall allocated without a victim")
             if self.victims:
                 waiter, line, set_index, way, _ = self.victims.popleft()
@@ -1054,22 +1086,23 @@ class TrackerBench:
                 waiter.recall = recall
                 waiter.victim_pending = False
                 self.counts["recall"] += 1
-                self.allocate(recall, lane_value(dut.u_dut.offer_entry, ENTRY_W, 1))
+                self.allocate(recall, self.lane_value("u_dut.offer_entry", ENTRY_W, 1))
 
         # A request that waits for its page's bias leaves the line order and
         # history at its link stage, and joins their tails again in the cycle
         # a release links it, after the allocations of that cycle.
-        intake = dut.u_dut.u_intake
-        waiting = int(intake.stage_wait.value)
+        intake = "u_dut.u_intake."
+        waiting = self.read(intake + "stage_wait")
         for lane in range(NUM_LANES):
             if waiting >> lane & 1:
-                request = self.request_at(lane_value(intake.stage_entry, ENTRY_W, lane), "bias wait")
+                entry = self.lane_value(intake + "stage_entry", ENTRY_W, lane)
+                request = self.request_at(entry, "bias wait")
                 if request is not None:
                     self.line_order[request.line].remove(request)
                     self.line_history[request.line].remove(request)
                     self.counts["bias_wait"] += 1
-        if int(intake.u_bias.release_link.value):
-            request = self.request_at(int(intake.u_bias.release_entry.value), "bias release")
+        if self.read(intake + "u_bias.release_link"):
+            request = self.request_at(self.read(intake + "u_bias.release_entry"), "bias release")
             if request is not None:
                 self.check(request not in self.line_order[request.line],
                            f"{request} linked twice after waiting for its bias")
@@ -1081,66 +1114,66 @@ class TrackerBench:
         # and takes no place in the chain.
         while self.solo_peeks and self.solo_peeks[0][0] <= now:
             _, request = self.solo_peeks.popleft()
-            request.transparent = bool(int(dut.u_dut.entry_solo.value) >> request.entry & 1)
+            request.transparent = bool(self.read("u_dut.entry_solo") >> request.entry & 1)
 
         # writeback routes
-        route_valid = int(dut.route_valid.value)
+        route_valid = self.read("route_valid")
         for lane in range(NUM_LANES):
             if route_valid >> lane & 1:
-                self.on_route(lane, lane_value(dut.route_entry, ENTRY_W, lane),
-                              lane_value(dut.route_slot, ENTRY_W, lane))
+                self.on_route(lane, self.lane_value("route_entry", ENTRY_W, lane),
+                              self.lane_value("route_slot", ENTRY_W, lane))
 
         # filter passes and answers
-        pass_valid = int(dut.pass_valid.value)
+        pass_valid = self.read("pass_valid")
         for bank in range(NUM_BANKS):
             if pass_valid >> bank & self.pass_ready >> bank & 1:
-                self.on_pass(bank, lane_value(dut.pass_entry, ENTRY_W, bank),
-                             lane_value(dut.pass_source, 2, bank),
-                             lane_value(dut.pass_op, 4, bank),
-                             lane_value(dut.pass_line, LINE_W, bank),
-                             lane_value(dut.pass_shared, 1, bank))
+                self.on_pass(bank, self.lane_value("pass_entry", ENTRY_W, bank),
+                             self.lane_value("pass_source", 2, bank),
+                             self.lane_value("pass_op", 4, bank),
+                             self.lane_value("pass_line", LINE_W, bank),
+                             self.lane_value("pass_shared", 1, bank))
         if self.deciding:
-            self.decide([lane_value(dut.busy_ways, FILTER_WAYS, port)
+            self.decide([self.lane_value("busy_ways", FILTER_WAYS, port)
                          for port in range(RESULT_PORTS)])
 
         # snoops and landings
-        if driven["snoop_ready"] and int(dut.snoop_valid.value):
-            self.on_snoop(int(dut.snoop_entry.value), int(dut.snoop_hosts.value),
-                          int(dut.snoop_excl.value), int(dut.snoop_land_dirty.value),
-                          int(dut.snoop_line.value))
-        if self.landing is not None and int(dut.land_ready.value):
+        if driven["snoop_ready"] and self.read("snoop_valid"):
+            self.on_snoop(self.read("snoop_entry"), self.read("snoop_hosts"),
+                          self.read("snoop_excl"), self.read("snoop_land_dirty"),
+                          self.read("snoop_line"))
+        if self.landing is not None and self.read("land_ready"):
             self.on_land()
 
         # memory commands
-        rd_taken = int(dut.rd_valid.value) & driven["rd_ready"]
-        wr_taken = int(dut.wr_valid.value) & driven["wr_ready"]
+        rd_taken = self.read("rd_valid") & driven["rd_ready"]
+        wr_taken = self.read("wr_valid") & driven["wr_ready"]
         for channel in range(NUM_CHANNELS):
             if rd_taken >> channel & 1:
-                entry = lane_value(dut.rd_entry, ENTRY_W, channel)
-                line = lane_value(dut.rd_line, LINE_W, channel)
+                entry = self.lane_value("rd_entry", ENTRY_W, channel)
+                line = self.lane_value("rd_line", LINE_W, channel)
                 self.on_read(channel, entry, line)
             if wr_taken >> channel & 1:
-                entry = lane_value(dut.wr_entry, ENTRY_W, channel)
-                line = lane_value(dut.wr_line, LINE_W, channel)
-                poison = lane_value(dut.wr_poison, 1, channel)
+                entry = self.lane_value("wr_entry", ENTRY_W, channel)
+                line = self.lane_value("wr_line", LINE_W, channel)
+                poison = self.lane_value("wr_poison", 1, channel)
                 self.on_write(channel, entry, line, poison)
 
         # atomic issue
-        if driven["amo_issue_ready"] and int(dut.amo_issue_valid.value):
+        if driven["amo_issue_ready"] and self.read("amo_issue_valid"):
             self.on_amo_issue()
 
         # responses
-        rsp_valid = int(dut.rsp_valid.value)
+        rsp_valid = self.read("rsp_valid")
         rsp_ready = driven["rsp_ready"]
         for lane in range(NUM_LANES):
             if rsp_valid >> lane & rsp_ready >> lane & 1:
                 self.on_response(lane)
 
         # error log
-        if driven["elog_ready"] and int(dut.elog_valid.value):
-            self.received_elog.append((int(dut.elog_class.value), int(dut.elog_source.value),
-                                       int(dut.elog_tag.value), int(dut.elog_addr.value)))
-        if int(dut.elog_lost.value):
+        if driven["elog_ready"] and self.read("elog_valid"):
+            self.received_elog.append((self.read("elog_class"), self.read("elog_source"),
+                                       self.read("elog_tag"), self.read("elog_addr")))
+        if self.read("elog_lost"):
             self.lost_pulses += 1
 
         self.retire_complete()
@@ -1189,7 +1222,7 @@ class TrackerBench:
         request.routed_slot = slot
         # A writeback that took no place in the chain shows its own slot only
         # when its data was dropped, which the link stage decided already.
-        request.transparent = bool(int(self.dut.u_dut.entry_solo.value) >> entry & 1)
+        request.transparent = bool(self.read("u_dut.entry_solo") >> entry & 1)
         owner = request
         if slot == entry and request.transparent:
             # The data of a legitimate writeback is dropped only when the
@@ -1301,25 +1334,24 @@ class TrackerBench:
         self.pending_wr[channel].append((self.latency(), request))
 
     def on_amo_issue(self):
-        dut = self.dut
         now = self.cycle
-        entry = int(dut.amo_issue_entry.value)
+        entry = self.read("amo_issue_entry")
         request = self.request_at(entry, "atomic issue")
         if request is None:
             return
-        forward = int(dut.amo_issue_forward.value)
+        forward = self.read("amo_issue_forward")
         self.counts["amo_issue"] += 1
         self.counts["forward"] += forward
         self.check(request.op == OP_ATOMIC and not request.poison, f"atomic issue for {request}")
         self.check(request.filled, f"atomic issue before operand fill for {request}")
         self.check(request.amo_issue_cycle is None, f"second atomic issue for {request}")
-        self.check(int(dut.amo_issue_tag.value) == request.tag, f"atomic tag for {request}")
-        self.check(int(dut.amo_issue_source.value) == request.source, f"atomic source for {request}")
-        self.check(int(dut.amo_issue_line.value) == request.line, f"atomic line for {request}")
-        self.check(int(dut.amo_issue_offset.value) == request.offset, f"atomic offset for {request}")
-        self.check(int(dut.amo_issue_op.value) == request.amo_op, f"atomic op for {request}")
-        self.check(int(dut.amo_issue_size.value) == request.amo_size, f"atomic size for {request}")
-        line_poison = int(dut.amo_issue_line_poison.value)
+        self.check(self.read("amo_issue_tag") == request.tag, f"atomic tag for {request}")
+        self.check(self.read("amo_issue_source") == request.source, f"atomic source for {request}")
+        self.check(self.read("amo_issue_line") == request.line, f"atomic line for {request}")
+        self.check(self.read("amo_issue_offset") == request.offset, f"atomic offset for {request}")
+        self.check(self.read("amo_issue_op") == request.amo_op, f"atomic op for {request}")
+        self.check(self.read("amo_issue_size") == request.amo_size, f"atomic size for {request}")
+        line_poison = self.read("amo_issue_line_poison")
         previous = None
         if forward:
             # the predecessor may have retired already while the unit stalled
@@ -1376,17 +1408,16 @@ class TrackerBench:
         self.amo_pipe.append([self.knobs.amo_latency, request])
 
     def on_response(self, lane):
-        dut = self.dut
-        entry = lane_value(dut.rsp_entry, ENTRY_W, lane)
+        entry = self.lane_value("rsp_entry", ENTRY_W, lane)
         request = self.request_at(entry, "response")
         if request is None:
             return
-        source = lane_value(dut.rsp_source, 2, lane)
-        tag = lane_value(dut.rsp_tag, TAG_W, lane)
-        kind = lane_value(dut.rsp_kind, 2, lane)
-        code = lane_value(dut.rsp_code, 4, lane)
-        poison = lane_value(dut.rsp_poison, 1, lane)
-        state = lane_value(dut.rsp_state, 2, lane)
+        source = self.lane_value("rsp_source", 2, lane)
+        tag = self.lane_value("rsp_tag", TAG_W, lane)
+        kind = self.lane_value("rsp_kind", 2, lane)
+        code = self.lane_value("rsp_code", 4, lane)
+        poison = self.lane_value("rsp_poison", 1, lane)
+        state = self.lane_value("rsp_state", 2, lane)
         self.check(not request.responded, f"second response for {request}")
         self.check(lane == (0 if request.source == SRC_HOST0 else 1),
                    f"response of {request} on destination {lane}")
@@ -1465,9 +1496,11 @@ class TrackerBench:
         # Answered writebacks and clean evictions are not in the chain.
         for line in list(self.open_lines):
             order = self.line_order[line]
-            for request in [r for r in order if (r.transparent or r.op == OP_EVICT) and r.complete]:
-                self.release(request)
-                order.remove(request)
+            if len(order) > 1:
+                for request in [r for r in order
+                                if (r.transparent or r.op == OP_EVICT) and r.complete]:
+                    self.release(request)
+                    order.remove(request)
             while order and order[0].complete:
                 self.release(order.pop(0))
             if not order:
@@ -1631,8 +1664,8 @@ async def retire_recheck(dut):
     while any(bench.scripted) or bench.presented != [None, None]:
         await bench.cycles(1)
     await bench.cycles(4)
-    # The second request reaches the lane in the cycle after it is scripted,
-    # and the waiting response is released 0 to 7 cycles after scripting.
+    # The second request reaches the lane one cycle after it is scripted, and
+    # the waiting response is released 0 to 7 cycles after that.
     for delay in range(8):
         for second_op in (OP_RD, OP_WR, OP_ATOMIC):
             line = 0x300 + delay + 8 * second_op
