@@ -161,6 +161,79 @@ Both runs warn that after power-up the netlist can hold an unknown value in the 
 its select comes from registers without reset, among them the atomic unit's ``done_q``. Only a
 gate-level simulation from power-up sees the difference.
 
+Tracker groups after the merge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The merged RTL left six tracker groups failing in the two builds. We cut their paths as follows.
+No rule at the ports changes. With seed 1 the 1H mix runs at 0.999 messages per cycle, the 2H mix
+at 0.984 and 0.985 per port, random-line atomics at 0.997 accepted and 0.986 completed per cycle,
+same-line atomics at 0.500, and the atomic on a held line within 235 cycles (1H) and 239 cycles
+(2H).
+
+- Pass issue. The two bank picks are one-hot and start from a registered mask of the banks at or
+  after the turn, so a pop reaches the coherence queue heads without an encode and a decode. Every
+  tracker queue keeps registered flags for a count above zero and above one, which the pop only
+  selects.
+- Queue bypass. A bank's pass register is loaded from the head events before the link stage's
+  answer, and the answer only sets the valid bit. The head ports are compared in parallel. A lane
+  head that is answered at its link stage can keep a later head of the same cycle off the bank,
+  which then waits one queue cycle.
+- Read hold. Each entry decides from its own flags whether the read of its pass waits for a merged
+  writeback, so no select over every entry feeds the flag.
+- Request fields. A free entry on offer takes its lane's request in every cycle, and an internal
+  entry is written one cycle after it takes lane 1's offer. The ingress handshake no longer steers
+  a field write.
+- Chain links. A follower is written into the next-entry array one cycle after its link stage, and
+  the array read shows the staged follower meanwhile.
+- Bias lists. The waiter lists take a cycle's appends in parallel, from registered empty and
+  single flags, rather than one append after the other.
+- Merge decisions. The pass result of a merge candidate is found by a reduction beside the
+  candidate's own, not by a compare after the target's encode. The staged merges are also kept as
+  two decoded digits of their targets, so no register of the stage drives more than 16 entries.
+
+The targeted groups, before and after (``make synth``, slack in ps, cells on the worst path):
+
+==========================================  =====  ===============  ===============
+Endpoint group                              Build  Merged RTL       After
+==========================================  =====  ===============  ===============
+``u_tracker.u_pass.pass_q``                 2H     -69.3 (67)       met
+``u_tracker.u_coh_queues.head_q``           2H     -15.9 (37)       met
+``u_tracker.u_coherence.read_held``         2H     -6.5 (37)        met
+``u_tracker.u_coh_queues.head_q``           1H     -53.7 (35)       met
+``u_tracker.u_entries.req``                 1H     -44.6 (26)       met
+``u_tracker.u_intake.cam_req``              1H     -3.7 (26)        met
+==========================================  =====  ===============  ===============
+
+Other tracker groups still fail, and the list changes from run to run. In the last 1H run only
+the resource queue heads (``u_tracker.u_output.u_queues.head_q``, 16 endpoints) fail, by 95.2 ps
+over 43 cells from the snoop engine's response stage. Groups whose RTL did not
+change moved by more than 100 ps between our runs (the bias unit's hot-page registers from met to
+-274.6 ps), mostly through the buffering of nets that reach every entry. In the last 2H run the
+tracker's failing groups are these:
+
+=====================================================  =========  ==========  =====  ========================================
+Endpoint group                                         Endpoints  Worst (ps)  Cells  From
+=====================================================  =========  ==========  =====  ========================================
+``u_tracker.u_coherence.line_poison_q``                       67      -218.6     26  ``u_snoop.done_q``
+``u_tracker.u_output.u_elog.stale_entry_q``                   16      -218.5     37  ``u_tracker.u_coh_queues.filled_q``
+``u_tracker.u_entries.head``                                  75      -102.7     36  ``u_filter.g_lane.u_lane.write_stage_q``
+``u_tracker.u_entries.tail``                                  68       -91.6     44  ``u_tracker.u_sched.wake_entry_q``
+``u_tracker.u_coherence.pass_wait``                           57       -89.8     34  ``u_filter.g_lane.u_lane.write_stage_q``
+``u_tracker.u_intake.u_bias.member_q``                        41       -79.2     34  ``u_filter.g_lane.u_lane.write_stage_q``
+``u_tracker.u_entries.claimed``                               16       -53.7     33  ``u_tracker.u_sched.coh_push_entry``
+``u_tracker.u_entries.next_valid``                            89       -48.0     36  ``u_filter.g_lane.u_lane.write_stage_q``
+``u_tracker.u_intake.u_bias.device_q``                         5       -31.5     32  ``u_filter.g_lane.u_lane.write_stage_q``
+``u_tracker.u_intake.u_bias.linked_q``                         3       -19.1     33  ``u_filter.g_lane.u_lane.write_stage_q``
+``u_tracker.u_sched.forward_entry_q``                          1        -7.6     32  ``u_tracker.u_sched.coh_push_entry``
+``u_tracker.u_pass.pass_valid_q``                              1        -6.5     43  ``u_tracker.u_sched.wake_entry_q``
+``u_tracker.u_coherence.u_merge_stage.second_high_q``          1        -0.8     40  ``u_tracker.u_sched.wake_entry_q``
+=====================================================  =========  ==========  =====  ========================================
+
+The late answer of the link stage (a writeback merged or an eviction answered) still reaches the
+head, tail and pass flags of every entry in the same cycle, and the snoop engine's completion
+selects the owner's request before it writes the line poison flags. These are the next paths to
+cut.
+
 Separate rounds
 ~~~~~~~~~~~~~~~
 

@@ -49,7 +49,6 @@ module ak_tracker
   // LANE SIGNALS
   logic       [      NumLanes-1:0]                 alloc_fire;
   alloc_req_t [      NumLanes-1:0]                 alloc_req;
-  pool_e      [      NumLanes-1:0]                 alloc_pool;
   logic       [      NumLanes-1:0]                 fill_valid;
   logic       [      NumLanes-1:0][EntryWidth-1:0] fill_entry;
 
@@ -105,9 +104,12 @@ module ak_tracker
   logic         [NumHosts-1:0][     TRACKERS-1:0] merge_open;
   logic         [TRACKERS-1:0]                    merge_taken;
   logic         [TRACKERS-1:0]                    entry_pass_refused;
+  logic         [TRACKERS-1:0]                    entry_read_needed;
 
   // ALLOCATION AND CHAINS
+  logic       [      NumLanes-1:0]                 offer_valid;
   logic       [      NumLanes-1:0][EntryWidth-1:0] offer_entry;
+  alloc_req_t [      NumLanes-1:0]                 lane_req;
   logic       [    CountWidth-1:0]                 free_count;
   logic       [      NumLanes-1:0]                 writeback_room;
   logic                                            recall_valid;
@@ -123,6 +125,7 @@ module ak_tracker
   logic       [      NumLanes-1:0][  TRACKERS-1:0] stage_member;
   logic                                            stage_pair;
   logic                                            first_head;
+  logic       [      NumLanes-1:0]                 stage_head;
   logic       [      NumLanes-1:0]                 transparent;
   logic       [      NumLanes-1:0]                 solo_valid;
   logic       [      NumLanes-1:0][EntryWidth-1:0] solo_entry;
@@ -152,6 +155,7 @@ module ak_tracker
 
   // EVENTS
   logic [  NumHeadPorts-1:0]                 activate_valid;
+  logic [  NumHeadPorts-1:0]                 activate_early;
   logic [  NumHeadPorts-1:0][EntryWidth-1:0] activate_entry;
   logic [  NumHeadPorts-1:0]                 pass_bypass;
   logic [NumFinishPorts-1:0]                 finish_valid;
@@ -182,7 +186,6 @@ module ak_tracker
   logic           [FilterResultPorts-1:0]                        result_reject;
   logic           [FilterResultPorts-1:0]                        result_verdict;
   logic           [FilterResultPorts-1:0]                        result_own_stale;
-  logic           [FilterResultPorts-1:0]                        result_read_hold;
   logic           [FilterResultPorts-1:0]                        snoop_bypass;
   logic           [FilterResultPorts-1:0]                        stale_pass_valid;
   logic           [FilterResultPorts-1:0][       EntryWidth-1:0] stale_pass_entry;
@@ -232,8 +235,9 @@ module ak_tracker
       .writeback_room(writeback_room),
       .alloc_fire    (alloc_fire),
       .alloc_req     (alloc_req),
-      .alloc_pool    (alloc_pool),
+      .offer_valid   (offer_valid),
       .offer_entry   (offer_entry),
+      .lane_req      (lane_req),
       .free_count    (free_count),
       .init_done     (init_done),
       .recall_valid  (recall_valid),
@@ -247,6 +251,7 @@ module ak_tracker
       .stage_member  (stage_member),
       .stage_pair    (stage_pair),
       .first_head    (first_head),
+      .stage_head    (stage_head),
       .link_valid    (link_valid),
       .link_entry    (link_entry),
       .link_head     (link_head),
@@ -276,7 +281,9 @@ module ak_tracker
       .alloc_fire     (alloc_fire),
       .alloc_entry    (offer_entry),
       .alloc_req      (alloc_req),
-      .alloc_pool     (alloc_pool),
+      .offer_valid    (offer_valid),
+      .lane_req       (lane_req),
+      .internal_fire  (internal_take),
       .link_valid     (link_valid),
       .link_entry     (link_entry),
       .link_head      (link_head),
@@ -383,6 +390,12 @@ module ak_tracker
   assign alloc1.route_slot  = route_slot[1];
 
   // COHERENCE STATE
+  always_comb begin
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      entry_read_needed[entry] = needs_read(entry_req[entry].op, entry_req[entry].poison);
+    end
+  end
+
   ak_tracker_coherence #(
       .TRACKERS  (TRACKERS),
       .NUM_RETIRE(NumRetirePorts)
@@ -399,7 +412,7 @@ module ak_tracker
       .activate_entry  (activate_entry),
       .result_done     (result_done),
       .result_stale    (result_stale),
-      .result_read_hold(result_read_hold),
+      .read_needed     (entry_read_needed),
       .result_retry    (result_retry),
       .result          (result),
       .done_valid      (done_valid),
@@ -463,6 +476,15 @@ module ak_tracker
   );
 
   // PASSES
+  // A lane head is known early but for the link stage's answer, which comes
+  // late from the merge select. Wake-ups come from registers.
+  always_comb begin
+    activate_early = activate_valid;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      activate_early[lane] = stage_valid[lane] && stage_head[lane];
+    end
+  end
+
   ak_tracker_pass #(
       .TRACKERS(TRACKERS),
       .HOSTS   (HOSTS)
@@ -476,6 +498,7 @@ module ak_tracker
       .queue_entry        (coh_queue_entry[FilterBanks-1:0]),
       .queue_pop          (coh_queue_pop[FilterBanks-1:0]),
       .head_valid         (activate_valid),
+      .head_early         (activate_early),
       .head_entry         (activate_entry),
       .head_device        (head_device),
       .head_bypass        (pass_bypass),
@@ -603,7 +626,6 @@ module ak_tracker
       .entry_fill_done (entry_fill_done),
       .entry_solo      (entry_solo),
       .entry_read_held (entry_read_held),
-      .read_hold       (result_read_hold),
       .push_valid      (push_valid[NumPushPorts-1:NumSchedPushPorts]),
       .push_queue      (push_queue[NumPushPorts-1:NumSchedPushPorts]),
       .push_entry      (push_entry[NumPushPorts-1:NumSchedPushPorts]),

@@ -39,7 +39,6 @@ module ak_tracker_alloc
     // ALLOCATIONS
     output logic       [NumLanes-1:0]                 alloc_fire,
     output alloc_req_t [NumLanes-1:0]                 alloc_req,
-    output pool_e      [NumLanes-1:0]                 alloc_pool,
     output logic       [NumLanes-1:0][CountWidth-1:0] lane_count,
     output logic                                      init_done
 );
@@ -363,12 +362,10 @@ module ak_tracker_alloc
           lane_ready_writeback[lane];
       alloc_fire[lane]     = request_fire[lane] || writeback_fire[lane];
       alloc_req[lane]      = lane_req[lane];
-      alloc_pool[lane]     = pool_of(lane, writeback_fire[lane]);
     end
     if (recall_take) begin
       alloc_fire[NumLanes-1] = 1'b1;
       alloc_req[NumLanes-1]  = recall_req;
-      alloc_pool[NumLanes-1] = PoolInternal;
     end
   end
 

@@ -129,37 +129,87 @@ module ak_tracker_bias_lists
     end
   end
 
+  // Every list works out its appends in parallel. The leave and the appends
+  // come late from the verdict, so the list flags are compared ahead of them.
+  logic [ ListSlots-1:0]                 empty_q;  // count is zero
+  logic [ ListSlots-1:0]                 single_q; // count is one
+  logic [NumAppends-1:0][ ListSlots-1:0] append_hit;
+
   always_comb begin
-    head_d      = head_q;
-    tail_d      = tail_q;
-    count_d     = count_q;
-    chain_valid = '0;
-    chain_prev  = '0;
-    if (leave) begin
-      head_d[pending_list_q]  = successor;
-      count_d[pending_list_q] = count_q[pending_list_q] - 1'b1;
-    end
     for (int port = 0; port < NumAppends; port++) begin
-      if (append_valid[port]) begin
-        if (count_d[append_list[port]] == '0) begin
-          head_d[append_list[port]] = append_entry[port];
-        end else begin
-          chain_valid[port] = 1'b1;
-          chain_prev[port]  = tail_d[append_list[port]];
-        end
-        tail_d[append_list[port]]  = append_entry[port];
-        count_d[append_list[port]] = count_d[append_list[port]] + 1'b1;
+      for (int list = 0; list < ListSlots; list++) begin
+        append_hit[port][list] = append_valid[port] && append_list[port] == ListWidth'(list);
       end
+    end
+  end
+
+  always_comb begin
+    for (int list = 0; list < ListSlots; list++) begin
+      logic                  leave_hit;
+      logic                  drained;  // empty once the leaving waiter is gone
+      logic                  found;
+      logic [EntryWidth-1:0] first;
+      logic [EntryWidth-1:0] last;
+      logic [CountWidth-1:0] added;
+      leave_hit = leave && pending_list_q == ListWidth'(list);
+      drained   = empty_q[list] || (single_q[list] && leave_hit);
+      found     = 1'b0;
+      first     = '0;
+      last      = tail_q[list];
+      added     = '0;
+      for (int port = 0; port < NumAppends; port++) begin
+        if (append_hit[port][list]) begin
+          if (!found) begin
+            first = append_entry[port];
+          end
+          found = 1'b1;
+          last  = append_entry[port];
+          added = added + 1'b1;
+        end
+      end
+      head_d[list] = head_q[list];
+      if (found && drained) begin
+        head_d[list] = first;
+      end else if (leave_hit) begin
+        head_d[list] = successor;
+      end
+      tail_d[list]  = last;
+      count_d[list] = count_q[list] + added - CountWidth'(leave_hit);
+    end
+  end
+
+  // An append follows the last earlier append to its list in this cycle,
+  // else the list tail unless the list is empty by then.
+  always_comb begin
+    for (int port = 0; port < NumAppends; port++) begin
+      logic earlier_hit;
+      earlier_hit       = 1'b0;
+      chain_prev[port]  = tail_q[append_list[port]];
+      for (int earlier = 0; earlier < port; earlier++) begin
+        if (append_valid[earlier] && append_list[earlier] == append_list[port]) begin
+          earlier_hit      = 1'b1;
+          chain_prev[port] = append_entry[earlier];
+        end
+      end
+      chain_valid[port] = append_valid[port] && (earlier_hit ||
+          !(empty_q[append_list[port]] ||
+            (single_q[append_list[port]] && leave && pending_list_q == append_list[port])));
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q      <= '0;
+      empty_q      <= '1;
+      single_q     <= '0;
       link_valid_q <= '0;
     end else begin
       count_q      <= count_d;
       link_valid_q <= chain_valid;
+      for (int list = 0; list < ListSlots; list++) begin
+        empty_q[list]  <= count_d[list] == '0;
+        single_q[list] <= count_d[list] == CountWidth'(1);
+      end
     end
   end
 
@@ -198,7 +248,7 @@ module ak_tracker_bias_lists
       logic released;
       released = (list < BiasFillBuffers) ? fill_release[list % BiasFillBuffers] :
           lock_release[(list - BiasFillBuffers) % BiasLocks];
-      eligible[list] = released && !walk_hold && count_q[list] != '0 &&
+      eligible[list] = released && !walk_hold && !empty_q[list] &&
           !(pending_q && pending_list_q == ListWidth'(list));
     end
   end

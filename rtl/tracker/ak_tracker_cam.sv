@@ -27,6 +27,7 @@ module ak_tracker_cam
     output logic [NumLanes-1:0][  TRACKERS-1:0] stage_member,  // every entry on the line at compare
     output logic                                stage_pair,    // both lanes on one line
     output logic                                first_head,    // lane 0 finds no tail to follow
+    output logic [NumLanes-1:0]                 stage_head,    // finds no tail, before the answer
 
     output logic [NumLanes-1:0]                 link_valid,
     output logic [NumLanes-1:0][EntryWidth-1:0] link_entry,
@@ -174,5 +175,6 @@ module ak_tracker_cam
   assign stage_member = member_q;
   assign stage_pair   = pair_q && (&stage_valid_q);
   assign first_head   = own_head[0];
+  assign stage_head   = own_head;
 
 endmodule

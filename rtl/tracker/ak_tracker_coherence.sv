@@ -23,9 +23,9 @@ module ak_tracker_coherence
     // PASS RESULTS
     input logic           [FilterResultPorts-1:0] result_done,  // PassDone or PassLockedWb
     input logic           [FilterResultPorts-1:0] result_stale, // own WR_EVICT not exclusive
-    input logic           [FilterResultPorts-1:0] result_read_hold,
     input logic           [FilterResultPorts-1:0] result_retry,  // back to its pass queue
     input filter_result_t [FilterResultPorts-1:0] result,
+    input logic           [         TRACKERS-1:0] read_needed,  // the entry reads memory
 
     // SNOOP ENGINE
     input  logic                  done_valid,
@@ -104,6 +104,8 @@ module ak_tracker_coherence
 
   localparam int unsigned IndexWidth = $clog2(TRACKERS);
   localparam int unsigned HostWidth = $clog2(NumHosts);
+  localparam int unsigned DigitWidth = EntryWidth / 2;
+  localparam int unsigned DigitValues = 1 << DigitWidth;
 
   // Merge bookkeeping of a target entry. The first place is judged by the
   // target's pass, the second place by its own route after that pass.
@@ -129,9 +131,12 @@ module ak_tracker_coherence
 
   // Merge decisions of the link stage, applied one cycle later
   logic [NumLanes-1:0]                 merge_staged_q;
-  logic [NumLanes-1:0]                 merge_second_q;
   logic [NumLanes-1:0][EntryWidth-1:0] merge_target_q;
   logic [NumLanes-1:0][EntryWidth-1:0] merge_writer_q;
+  logic [NumLanes-1:0][DigitValues-1:0] first_high_q;
+  logic [NumLanes-1:0][DigitValues-1:0] first_low_q;
+  logic [NumLanes-1:0][DigitValues-1:0] second_high_q;
+  logic [NumLanes-1:0][DigitValues-1:0] second_low_q;
   logic [TRACKERS-1:0]                 first_staged;   // a staged merge takes the first place
   logic [TRACKERS-1:0]                 second_staged;  // a staged merge takes the second place
   logic [TRACKERS-1:0][ HostWidth-1:0] first_host;
@@ -207,9 +212,12 @@ module ak_tracker_coherence
       .merged             (merged),
       .merged_into        (merged_into),
       .merge_staged_q     (merge_staged_q),
-      .merge_second_q     (merge_second_q),
       .merge_target_q     (merge_target_q),
       .merge_writer_q     (merge_writer_q),
+      .first_high_q       (first_high_q),
+      .first_low_q        (first_low_q),
+      .second_high_q      (second_high_q),
+      .second_low_q       (second_low_q),
       .route_staged_q     (route_staged_q),
       .route_writer_q     (route_writer_q),
       .route_target_q     (route_target_q),
@@ -321,7 +329,6 @@ module ak_tracker_coherence
       result_set         = '0;
       result_way         = '0;
       own_stale_now      = 1'b0;
-      hold_read_now      = 1'b0;
       for (int port = 0; port < FilterResultPorts; port++) begin
         if (result_done[port] && result[port].entry == EntryWidth'(entry)) begin
           result_hit         = 1'b1;
@@ -332,7 +339,6 @@ module ak_tracker_coherence
           result_set         = result[port].set;
           result_way         = result[port].way;
           own_stale_now      = result_stale[port];
-          hold_read_now      = result_read_hold[port];
         end
       end
 
@@ -364,16 +370,16 @@ module ak_tracker_coherence
       writer_hit        = 1'b0;
       writer_target_now = '0;
       for (int lane = 0; lane < NumLanes; lane++) begin
-        if (merge_staged_q[lane] && merge_target_q[lane] == EntryWidth'(entry)) begin
-          merge_hits = merge_hits + 2'd1;
-          if (merge_second_q[lane]) begin
-            second_hit        = 1'b1;
-            second_writer_now = merge_writer_q[lane];
-          end else begin
-            merge_hit        = 1'b1;
-            merge_host_now   = HostWidth'(lane);
-            merge_writer_now = merge_writer_q[lane];
-          end
+        if (first_high_q[lane][entry/DigitValues] && first_low_q[lane][entry%DigitValues]) begin
+          merge_hits       = merge_hits + 2'd1;
+          merge_hit        = 1'b1;
+          merge_host_now   = HostWidth'(lane);
+          merge_writer_now = merge_writer_q[lane];
+        end
+        if (second_high_q[lane][entry/DigitValues] && second_low_q[lane][entry%DigitValues]) begin
+          merge_hits        = merge_hits + 2'd1;
+          second_hit        = 1'b1;
+          second_writer_now = merge_writer_q[lane];
         end
         if (merge_staged_q[lane] && merge_writer_q[lane] == EntryWidth'(entry)) begin
           writer_hit        = 1'b1;
@@ -416,6 +422,12 @@ module ak_tracker_coherence
         merge_done_hit = merge_done_hit ||
             (merge_done_valid[port] && merge_done_entry[port] == EntryWidth'(entry));
       end
+
+      // The read of a pass waits while a merged writeback still writes the
+      // slot. The entry's own flags decide it, so no select over every entry
+      // feeds this write.
+      hold_read_now = read_needed[entry] && (merge_wait_q[entry] || merge_hit || second_hit) &&
+          !merge_done_hit;
 
       merge_fills = '0;
       for (int lane = 0; lane < NumLanes; lane++) begin

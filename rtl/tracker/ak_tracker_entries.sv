@@ -11,9 +11,11 @@ module ak_tracker_entries
 
     // EVENTS
     input logic       [NumLanes-1:0]                 alloc_fire,
-    input logic       [NumLanes-1:0][EntryWidth-1:0] alloc_entry,
+    input logic       [NumLanes-1:0][EntryWidth-1:0] alloc_entry,   // the lane's offer
     input alloc_req_t [NumLanes-1:0]                 alloc_req,
-    input pool_e      [NumLanes-1:0]                 alloc_pool,
+    input logic       [NumLanes-1:0]                 offer_valid,
+    input alloc_req_t [NumLanes-1:0]                 lane_req,
+    input logic                                      internal_fire,  // an internal entry takes lane 1's offer
 
     input logic [NumLanes-1:0]                 link_valid,
     input logic [NumLanes-1:0][EntryWidth-1:0] link_entry,
@@ -57,6 +59,64 @@ module ak_tracker_entries
     output logic       [TRACKERS-1:0][EntryWidth-1:0] next,
     output alloc_req_t [TRACKERS-1:0]                 req
 );
+
+  // REQUEST FIELDS
+  // A free entry on offer takes its lane's request in every cycle, whether
+  // the lane allocates or not, so the late handshake steers no field write.
+  // An internal entry that takes lane 1's offer is written one cycle later
+  // from a register. Nothing reads the fields of an entry in the cycle after
+  // its allocation, and the pool only after its retirement.
+  logic                       internal_q;
+  logic       [EntryWidth-1:0] internal_entry_q;
+  alloc_req_t                  internal_req_q;
+  pool_e      [  NumLanes-1:0] lane_pool;
+
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (is_writeback(lane_req[lane].op)) begin
+        lane_pool[lane] = (lane == 0) ? PoolWriteback0 : PoolWriteback1;
+      end else begin
+        lane_pool[lane] = (lane == 0) ? PoolLane0 : PoolLane1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      internal_q <= 1'b0;
+    end else begin
+      internal_q <= internal_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    internal_entry_q <= alloc_entry[NumLanes-1];
+    internal_req_q   <= alloc_req[NumLanes-1];
+  end
+
+  // CHAIN LINKS
+  // A follower is written into the next-entry array one cycle after its link
+  // stage, which keeps the link stage's late answer off the array write. The
+  // array read shows the staged follower until then.
+  logic [NumLanes-1:0]                 follow_q;
+  logic [NumLanes-1:0][EntryWidth-1:0] follow_prev_q;
+  logic [NumLanes-1:0][EntryWidth-1:0] follow_entry_q;
+  logic [TRACKERS-1:0][EntryWidth-1:0] next_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      follow_q <= '0;
+    end else begin
+      for (int port = 0; port < NumLanes; port++) begin
+        follow_q[port] <= link_valid[port] && !link_head[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    follow_prev_q  <= link_prev;
+    follow_entry_q <= link_entry;
+  end
 
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : g_entry
     logic [NumLanes-1:0] alloc_hit;
@@ -162,12 +222,25 @@ module ak_tracker_entries
     // FIELDS
     always_ff @(posedge clk) begin
       for (int port = 0; port < NumLanes; port++) begin
-        if (alloc_hit[port]) begin
-          req[entry]  <= alloc_req[port];
-          pool[entry] <= alloc_pool[port];
+        if (offer_valid[port] && alloc_entry[port] == EntryWidth'(entry)) begin
+          req[entry]  <= lane_req[port];
+          pool[entry] <= lane_pool[port];
         end
-        if (follow_hit[port]) begin
-          next[entry] <= link_entry[port];
+        if (follow_q[port] && follow_prev_q[port] == EntryWidth'(entry)) begin
+          next_q[entry] <= follow_entry_q[port];
+        end
+      end
+      if (internal_q && internal_entry_q == EntryWidth'(entry)) begin
+        req[entry]  <= internal_req_q;
+        pool[entry] <= PoolInternal;
+      end
+    end
+
+    always_comb begin
+      next[entry] = next_q[entry];
+      for (int port = 0; port < NumLanes; port++) begin
+        if (follow_q[port] && follow_prev_q[port] == EntryWidth'(entry)) begin
+          next[entry] = follow_entry_q[port];
         end
       end
     end

@@ -21,8 +21,9 @@ module ak_tracker_intake
     input  logic       [NumLanes-1:0]                 writeback_room,
     output logic       [NumLanes-1:0]                 alloc_fire,
     output alloc_req_t [NumLanes-1:0]                 alloc_req,
-    output pool_e      [NumLanes-1:0]                 alloc_pool,
+    output logic       [NumLanes-1:0]                 offer_valid,
     output logic       [NumLanes-1:0][EntryWidth-1:0] offer_entry,
+    output alloc_req_t [NumLanes-1:0]                 lane_req,
     output logic       [CountWidth-1:0]               free_count,
     output logic                                      init_done,
 
@@ -40,6 +41,7 @@ module ak_tracker_intake
     output logic       [NumLanes-1:0][  TRACKERS-1:0] stage_member,
     output logic                                      stage_pair,
     output logic                                      first_head,
+    output logic       [NumLanes-1:0]                 stage_head,
     output logic       [NumLanes-1:0]                 link_valid,
     output logic       [NumLanes-1:0][EntryWidth-1:0] link_entry,
     output logic       [NumLanes-1:0]                 link_head,
@@ -64,12 +66,10 @@ module ak_tracker_intake
 
   // LANES
   logic       [NumLanes-1:0]                 lane_valid;
-  alloc_req_t [NumLanes-1:0]                 lane_req;
   logic       [NumLanes-1:0]                 lane_ready;
   logic       [NumLanes-1:0]                 lane_ready_writeback;
   logic       [NumLanes-1:0]                 lane_bias_ready;
   logic       [NumLanes-1:0][CountWidth-1:0] lane_count;
-  logic       [NumLanes-1:0]                 offer_valid;
 
   assign lane_valid[0] = alloc0.valid;
   assign lane_valid[1] = alloc1.valid;
@@ -117,7 +117,6 @@ module ak_tracker_intake
       .entry_pool          (entry_pool),
       .alloc_fire          (alloc_fire),
       .alloc_req           (alloc_req),
-      .alloc_pool          (alloc_pool),
       .lane_count          (lane_count),
       .init_done           (init_done)
   );
@@ -233,6 +232,7 @@ module ak_tracker_intake
       .stage_member(stage_member),
       .stage_pair  (stage_pair),
       .first_head  (cam_first_head),
+      .stage_head  (stage_head),
       .link_valid  (link_valid),
       .link_entry  (link_entry),
       .link_head   (link_head),

@@ -3,8 +3,10 @@
 module ak_tracker_merge_stage
   import ak_pkg::*, ak_tracker_pkg::*;
 #(
-    parameter  int unsigned TRACKERS  = 256,
-    localparam int unsigned HostWidth = $clog2(NumHosts)
+    parameter  int unsigned TRACKERS    = 256,
+    localparam int unsigned HostWidth   = $clog2(NumHosts),
+    localparam int unsigned DigitWidth  = EntryWidth / 2,
+    localparam int unsigned DigitValues = 1 << DigitWidth
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,9 +53,12 @@ module ak_tracker_merge_stage
 
     // STAGES
     output logic [NumLanes-1:0]                 merge_staged_q,
-    output logic [NumLanes-1:0]                 merge_second_q,
     output logic [NumLanes-1:0][EntryWidth-1:0] merge_target_q,
     output logic [NumLanes-1:0][EntryWidth-1:0] merge_writer_q,
+    output logic [NumLanes-1:0][DigitValues-1:0] first_high_q,   // staged first place, decoded
+    output logic [NumLanes-1:0][DigitValues-1:0] first_low_q,
+    output logic [NumLanes-1:0][DigitValues-1:0] second_high_q,  // staged second place, decoded
+    output logic [NumLanes-1:0][DigitValues-1:0] second_low_q,
 
     output logic [NumLanes-1:0]                 route_staged_q,
     output logic [NumLanes-1:0][EntryWidth-1:0] route_writer_q,
@@ -90,6 +95,7 @@ module ak_tracker_merge_stage
   logic [NumLanes-1:0][EntryWidth-1:0] fill_target;
   logic [NumLanes-1:0]                 fill_last;
   logic [NumMergePorts-1:0]            merge_done_q;
+  logic [NumLanes-1:0]                 merge_second_q;
 
   // STALE WRITEBACKS
   // A writeback passes when its host held a live snoop for the line or set
@@ -184,6 +190,32 @@ module ak_tracker_merge_stage
     merge_second_q <= merge_second;
     merge_target_q <= merge_target;
     merge_writer_q <= merge_writer;
+  end
+
+  // Every entry compares itself with the staged targets, so each target is
+  // also kept as two decoded digits, one place to a pair of registers. An
+  // entry then needs one AND of a high and a low digit, and no register of
+  // the stage drives more than a sixteenth of the entries.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_high_q  <= '0;
+      first_low_q   <= '0;
+      second_high_q <= '0;
+      second_low_q  <= '0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        logic [DigitValues-1:0] high;
+        logic [DigitValues-1:0] low;
+        high = '0;
+        low  = '0;
+        high[merge_target[lane][EntryWidth-1:DigitWidth]] = 1'b1;
+        low[merge_target[lane][DigitWidth-1:0]]           = 1'b1;
+        first_high_q[lane]  <= (merge_valid[lane] && !merge_second[lane]) ? high : '0;
+        first_low_q[lane]   <= low;
+        second_high_q[lane] <= (merge_valid[lane] && merge_second[lane]) ? high : '0;
+        second_low_q[lane]  <= low;
+      end
+    end
   end
 
   // VERDICT STAGE

@@ -19,6 +19,7 @@ module ak_tracker_pass
 
     // Head events may skip an empty pass queue.
     input  logic [NumHeadPorts-1:0]                 head_valid,
+    input  logic [NumHeadPorts-1:0]                 head_early,   // may be a head, before the link answer
     input  logic [NumHeadPorts-1:0][EntryWidth-1:0] head_entry,
     input  logic [NumHeadPorts-1:0]                 head_device,
     output logic [NumHeadPorts-1:0]                 head_bypass,
@@ -86,14 +87,14 @@ module ak_tracker_pass
   // Two bank queues are popped a cycle, which matches the result rate and
   // keeps the request read to two 256-way selects. Each bank holds its pass
   // in a register until the filter takes it.
-  logic         [ FilterBanks-1:0]                      pass_valid_q;
-  filter_pass_t [ FilterBanks-1:0]                      pass_q;
-  logic         [ FilterBanks-1:0]                      bank_free;
-  logic         [ FilterBanks-1:0]                      candidates;
-  logic         [  IssuePorts-1:0]                      pick_valid;
-  logic         [  IssuePorts-1:0][FilterBankWidth-1:0] pick_bank;
-  filter_pass_t [  IssuePorts-1:0]                      pick_pass;
-  logic         [FilterBankWidth-1:0]                   rotate_q;
+  logic         [ FilterBanks-1:0]                   pass_valid_q;
+  filter_pass_t [ FilterBanks-1:0]                   pass_q;
+  logic         [ FilterBanks-1:0]                   bank_free;
+  logic         [ FilterBanks-1:0]                   candidates;
+  logic         [  IssuePorts-1:0][FilterBanks-1:0]  pick;
+  logic         [  IssuePorts-1:0][ EntryWidth-1:0]  pick_entry;
+  filter_pass_t [  IssuePorts-1:0]                   pick_pass;
+  logic         [ FilterBanks-1:0]                   start_q;  // banks at or after the turn
 
   // Record builders take the whole request and use part of it.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -108,66 +109,87 @@ module ak_tracker_pass
     return record;
   endfunction
 
+  function automatic logic [FilterBanks-1:0] lowest(logic [FilterBanks-1:0] banks);
+    return banks & ~(banks - FilterBanks'(1));
+  endfunction
+
+  function automatic logic [FilterBanks-1:0] first_from(logic [FilterBanks-1:0] banks,
+                                                        logic [FilterBanks-1:0] start);
+    return ((banks & start) != '0) ? lowest(banks & start) : lowest(banks);
+  endfunction
+
   always_comb begin
     bank_free  = ~pass_valid_q | pass_ready;
     candidates = queue_valid & bank_free;
   end
 
   // Banks are searched from a rotating start, so a busy bank never keeps
-  // another one waiting for long.
+  // another one waiting for long. The picks stay one-hot, because the pops
+  // arrive late at the queue heads.
   always_comb begin
-    logic [FilterBanks-1:0] left;
-    left       = candidates;
-    pick_valid = '0;
-    pick_bank  = '0;
+    pick[0] = first_from(candidates, start_q);
+    pick[1] = first_from(candidates & ~pick[0], start_q);
     for (int port = 0; port < IssuePorts; port++) begin
-      for (int step = FilterBanks - 1; step >= 0; step--) begin
-        logic [FilterBankWidth-1:0] bank;
-        bank = rotate_q + FilterBankWidth'(step);
-        if (left[bank]) begin
-          pick_valid[port] = 1'b1;
-          pick_bank[port]  = bank;
+      pick_entry[port] = '0;
+      for (int bank = 0; bank < FilterBanks; bank++) begin
+        if (pick[port][bank]) begin
+          pick_entry[port] = pick_entry[port] | queue_entry[bank];
         end
       end
-      if (pick_valid[port]) begin
-        left[pick_bank[port]] = 1'b0;
-      end
+      pick_pass[port] = make_pass(pick_entry[port], entry_req[IndexWidth'(pick_entry[port])]);
     end
-    for (int port = 0; port < IssuePorts; port++) begin
-      pick_pass[port] = make_pass(
-          queue_entry[pick_bank[port]],
-          entry_req[IndexWidth'(queue_entry[pick_bank[port]])]
-      );
-    end
-    queue_pop = '0;
-    for (int port = 0; port < IssuePorts; port++) begin
-      if (pick_valid[port]) begin
-        queue_pop[pick_bank[port]] = 1'b1;
-      end
-    end
+    queue_pop = pick[0] | pick[1];
   end
 
   // QUEUE BYPASS
   // A head event whose bank queue is empty and whose pass register is free
   // goes straight into the register, which saves the push register and the
-  // queue cycle of every pass on a quiet bank.
-  logic         [FilterBanks-1:0] bank_bypass;
-  filter_pass_t [FilterBanks-1:0] bypass_pass;
+  // queue cycle of every pass on a quiet bank. The register is loaded on
+  // the early form of the head events, which ignores the link stage's
+  // answer, and the answer only sets the valid bit. A lane head that is
+  // answered at its link stage may therefore keep a later head from the
+  // bank, which then goes through its queue.
+  logic         [NumHeadPorts-1:0][FilterBanks-1:0] bypass_want;
+  logic         [NumHeadPorts-1:0][FilterBanks-1:0] bypass_take;
+  logic         [ FilterBanks-1:0]                  bank_load;
+  logic         [ FilterBanks-1:0]                  bank_bypass;
+  filter_pass_t [ FilterBanks-1:0]                  bypass_pass;
+
+  // Each port wants at most one bank, and the lowest port that wants a bank
+  // takes it, so the ports are compared in parallel rather than in turn.
+  always_comb begin
+    logic [FilterBanks-1:0] wanted;
+    wanted = '0;
+    for (int port = 0; port < NumHeadPorts; port++) begin
+      logic [FilterBankWidth-1:0] bank;
+      bank = entry_req[IndexWidth'(head_entry[port])].line[FilterBankWidth-1:0];
+      bypass_want[port] = '0;
+      bypass_want[port][bank] = head_early[port] && !head_device[port];
+      bypass_want[port] = bypass_want[port] & ~queue_valid & bank_free;
+      bypass_take[port] = bypass_want[port] & ~wanted;
+      wanted = wanted | bypass_want[port];
+    end
+    bank_load = wanted;
+  end
+
+  always_comb begin
+    bypass_pass = '0;
+    for (int bank = 0; bank < FilterBanks; bank++) begin
+      for (int port = 0; port < NumHeadPorts; port++) begin
+        if (bypass_take[port][bank]) begin
+          bypass_pass[bank] = make_pass(head_entry[port],
+                                        entry_req[IndexWidth'(head_entry[port])]);
+        end
+      end
+    end
+  end
 
   always_comb begin
     bank_bypass = '0;
-    bypass_pass = '0;
-    head_bypass = '0;
     for (int port = 0; port < NumHeadPorts; port++) begin
-      logic [FilterBankWidth-1:0] bank;
-      alloc_req_t                 req;
-      req  = entry_req[IndexWidth'(head_entry[port])];
-      bank = req.line[FilterBankWidth-1:0];
-      if (head_valid[port] && !head_device[port] && !queue_valid[bank] && bank_free[bank] &&
-          !bank_bypass[bank]) begin
-        bank_bypass[bank] = 1'b1;
-        bypass_pass[bank] = make_pass(head_entry[port], req);
-        head_bypass[port] = 1'b1;
+      head_bypass[port] = head_valid[port] && bypass_take[port] != '0;
+      if (head_valid[port]) begin
+        bank_bypass = bank_bypass | bypass_take[port];
       end
     end
   end
@@ -175,7 +197,7 @@ module ak_tracker_pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pass_valid_q <= '0;
-      rotate_q     <= '0;
+      start_q      <= '1;
     end else begin
       for (int bank = 0; bank < FilterBanks; bank++) begin
         if (queue_pop[bank] || bank_bypass[bank]) begin
@@ -184,19 +206,22 @@ module ak_tracker_pass
           pass_valid_q[bank] <= 1'b0;
         end
       end
-      if (pick_valid[0]) begin
-        rotate_q <= pick_bank[0] + 1'b1;
+      if (pick[0] != '0) begin
+        logic [FilterBanks-1:0] after;
+        after = ~(pick[0] | (pick[0] - FilterBanks'(1)));
+        start_q <= (after != '0) ? after : '1;
       end
     end
   end
 
+  // A bank is either loaded from a head event or picked, never both.
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < FilterBanks; bank++) begin
-      if (bank_bypass[bank]) begin
+      if (bank_load[bank]) begin
         pass_q[bank] <= bypass_pass[bank];
-      end else if (pick_valid[1] && pick_bank[1] == FilterBankWidth'(bank)) begin
+      end else if (pick[1][bank]) begin
         pass_q[bank] <= pick_pass[1];
-      end else if (pick_valid[0] && pick_bank[0] == FilterBankWidth'(bank)) begin
+      end else if (pick[0][bank]) begin
         pass_q[bank] <= pick_pass[0];
       end
     end

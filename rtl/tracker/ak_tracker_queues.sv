@@ -26,6 +26,8 @@ module ak_tracker_queues
   logic [NUM_QUEUES-1:0][EntryWidth-1:0] head_q;
   logic [NUM_QUEUES-1:0][EntryWidth-1:0] tail_q;
   logic [NUM_QUEUES-1:0][CountWidth-1:0] count_q;
+  logic [NUM_QUEUES-1:0]                 filled_q;   // count above zero
+  logic [NUM_QUEUES-1:0]                 several_q;  // count above one
 
   logic [NUM_QUEUES-1:0]                 pop_fire;
   logic [NUM_QUEUES-1:0]                 keeps_entries;
@@ -50,9 +52,9 @@ module ak_tracker_queues
   // PUSH MEMBERSHIP
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      pop_valid[queue] = count_q[queue] != '0;
+      pop_valid[queue] = filled_q[queue];
       pop_fire[queue] = pop_ready[queue] && pop_valid[queue];
-      keeps_entries[queue] = count_q[queue] > CountWidth'(pop_fire[queue]);
+      keeps_entries[queue] = pop_fire[queue] ? several_q[queue] : filled_q[queue];
       for (int port = 0; port < NUM_PUSH; port++) begin
         member[queue][port] = push_valid[port] && (push_queue[port] == QueueWidth'(queue));
       end
@@ -148,15 +150,17 @@ module ak_tracker_queues
       end
     end
 
-    // Both counts are formed ahead of the pop, which arrives late from the
-    // output handshakes, so the pop only drives the final select.
+    // Both counts and their flags are formed ahead of the pop, which arrives
+    // late from the output handshakes, so the pop only drives the final select.
     assign count_after_push = count_q[queue] + push_count;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        head_q[queue]  <= '0;
-        tail_q[queue]  <= '0;
-        count_q[queue] <= '0;
+        head_q[queue]    <= '0;
+        tail_q[queue]    <= '0;
+        count_q[queue]   <= '0;
+        filled_q[queue]  <= 1'b0;
+        several_q[queue] <= 1'b0;
       end else begin
         if (!keeps_entries[queue]) begin
           if (any_push) begin
@@ -169,6 +173,10 @@ module ak_tracker_queues
           tail_q[queue] <= last_entry;
         end
         count_q[queue] <= pop_fire[queue] ? count_after_push - 1'b1 : count_after_push;
+        filled_q[queue] <= pop_fire[queue] ? count_after_push > CountWidth'(1) :
+            count_after_push != '0;
+        several_q[queue] <= pop_fire[queue] ? count_after_push > CountWidth'(2) :
+            count_after_push > CountWidth'(1);
       end
     end
   end

@@ -42,8 +42,6 @@ module ak_tracker_steps
     input logic       [TRACKERS-1:0] entry_solo,
     input logic       [TRACKERS-1:0] entry_read_held,
 
-    output logic [FilterResultPorts-1:0] read_hold,  // read waits for a merged writeback
-
     // RESOURCE QUEUE PUSHES
     output logic [NumStepPorts-1:0]                 push_valid,
     output logic [NumStepPorts-1:0][QueueWidth-1:0] push_queue,
@@ -129,6 +127,7 @@ module ak_tracker_steps
     return hit;
   endfunction
 
+  logic [FilterResultPorts-1:0]                    read_hold;  // read waits for a merged writeback
   logic [NumStepPorts-1:0]                      push_valid_d;
   logic [NumStepPorts-1:0][     QueueWidth-1:0] push_queue_d;
   logic [NumStepPorts-1:0][     EntryWidth-1:0] push_entry_d;

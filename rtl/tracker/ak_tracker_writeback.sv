@@ -124,6 +124,29 @@ module ak_tracker_writeback
     end
   end
 
+  // Pass results of this cycle by entry. The filter drives them from flops,
+  // so a candidate's result is found by a reduction beside its own rather
+  // than by a compare after the target's encode.
+  logic [TRACKERS-1:0]               result_at;
+  logic [NumLanes-1:0][TRACKERS-1:0] result_keeps_at;
+
+  always_comb begin
+    result_at       = '0;
+    result_keeps_at = '0;
+    for (int port = 0; port < FilterResultPorts; port++) begin
+      for (int entry = 0; entry < TRACKERS; entry++) begin
+        if (result_valid[port] && result[port].entry == EntryWidth'(entry) &&
+            result[port].status inside {PassDone, PassLockedWb}) begin
+          result_at[entry] = 1'b1;
+          for (int lane = 0; lane < NumLanes; lane++) begin
+            result_keeps_at[lane][entry] =
+                result[port].status == PassDone && result[port].snoop_excl[lane];
+          end
+        end
+      end
+    end
+  end
+
   // Record builders take the whole result and use part of it.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic decision_t decide(int lane, logic [TRACKERS-1:0] member,
@@ -134,35 +157,46 @@ module ak_tracker_writeback
     /* verilator lint_on UNUSEDSIGNAL */
     decision_t             decision;
     logic [TRACKERS-1:0]   candidates;
+    logic                  active;    // the line has an active entry
     logic                  found;
     logic                  second;
     logic [EntryWidth-1:0] target;
     logic                  target_write;
+    logic                  spare;     // a wake-up or lane 0's new head, when none is active
+    logic [EntryWidth-1:0] spare_entry;
+    logic                  spare_write;
     logic                  result_now;
     logic                  result_keeps;
     candidates = member & open & ~entry_probe;
-    found = candidates != '0;
+    active = candidates != '0;
     target = '0;
-    target_write = (candidates & entry_write) != '0;
     for (int entry = 0; entry < TRACKERS; entry++) begin
       if (candidates[entry]) begin
         target = target | EntryWidth'(entry);
       end
     end
-    second = (candidates & merge_taken) != '0;
+    spare       = 1'b0;
+    spare_entry = '0;
+    spare_write = 1'b0;
     for (int port = 0; port < NumRetirePorts; port++) begin
-      if (!found && wake_valid[port] && member[IndexWidth'(wake_entry[port])] &&
+      if (!spare && wake_valid[port] && member[IndexWidth'(wake_entry[port])] &&
           !entry_claimed[IndexWidth'(wake_entry[port])] &&
           !entry_probe[IndexWidth'(wake_entry[port])]) begin
-        found        = 1'b1;
-        target       = wake_entry[port];
-        target_write = entry_write[IndexWidth'(wake_entry[port])];
+        spare       = 1'b1;
+        spare_entry = wake_entry[port];
+        spare_write = entry_write[IndexWidth'(wake_entry[port])];
       end
     end
-    if (!found && pair_head) begin
-      found        = 1'b1;
-      target       = pair_entry;
-      target_write = pair_write;
+    if (!spare && pair_head) begin
+      spare       = 1'b1;
+      spare_entry = pair_entry;
+      spare_write = pair_write;
+    end
+    found        = active || spare;
+    target_write = active ? (candidates & entry_write) != '0 : spare_write;
+    second       = (candidates & merge_taken) != '0;
+    if (!active) begin
+      target = spare_entry;
     end
     if (taken && target == taken_target) begin
       if (taken_second) begin
@@ -177,11 +211,15 @@ module ak_tracker_writeback
     result_now   = 1'b0;
     result_keeps = 1'b0;
     for (int port = 0; port < FilterResultPorts; port++) begin
-      if (result_valid[port] && result[port].entry == target &&
+      if (result_valid[port] && result[port].entry == spare_entry &&
           result[port].status inside {PassDone, PassLockedWb}) begin
         result_now   = 1'b1;
         result_keeps = result[port].status == PassDone && result[port].snoop_excl[lane];
       end
+    end
+    if (active) begin
+      result_now   = (candidates & result_at) != '0;
+      result_keeps = (candidates & result_keeps_at[lane]) != '0;
     end
 
     // A second place waits for the pass at its route, so it is never judged here.
