@@ -105,8 +105,8 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | Tracker ordering, single response, one snoop per entry, no write of a line under an exclusive snoop, 4 entries, stand-ins free within their interfaces | proved | bounded to depth 11, drain to idle to depth 44, six reach covers hit, no failure | `make formal` |
 | Egress sends each message once and makes progress within 4 cycles | proved | bounded to depth 12, no failure | `make formal` |
 | Filter keeps at most one exclusive holder per line | proved | complete for one pass | `make formal` |
-| Memory write side's AW-ahead count stays within 10 (mutant m05) | proved | unbounded, proved | `make formal` |
-| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | best runs -167.6 ps (1H) and -242.8 ps (2H); see Known issues | `make synth` |
+| Memory write side's AW-ahead count stays within 10 (mutant m05) | proved | unbounded, proved by k-induction (the count never passes 8) | `make formal` |
+| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -232.9 ps (1H) and -218.6 ps (2H); see Known issues | `make synth` |
 
 Rates are measured over 8,192 cycles with seed 1 (the accelerator's over
 2,048). `make synth` and `make model` run outside CI. The
@@ -148,29 +148,21 @@ plan that was not hit. No line is excluded.
 ## Known issues
 
 - Neither build meets 400 MHz at the slow corner before placement
-  (`make synth`). Two rounds of structural changes registered the tracker's
-  allocation, quota and reserve flags, its merge decisions, writeback routes
-  and queue links, and the bias answer. The best runs gave -242.8 ps worst and
-  -226 ns total negative slack in 33 endpoint groups (2H, from -426.6 ps and
-  -968 ns), and -167.6 ps and -5.6 ns in 10 groups (1H, before the queue link
-  stage). The second 1H round gave -266.3 ps. The registered bias answer alone
-  gave -224.5 ps in 1H. The groups that remain are the snoop issue stage from
-  the filter lock state, the bias cache answer into the tracker's pass
-  registers, chain links and bias lists, the tracker's pass snoop registers
-  and queue heads from the coherence queue counts, the resource queue heads
-  from the engine's response stage, the writeback route queue's room and
-  credit and the ingress lane slot, the accelerator read split, and the
-  unbuffered reset into the coherence queue heads in 1H.
-  `doc/implementation.rst` lists every group and why figures moved between
-  runs.
-- The merged RTL of this release has not been synthesized. The figures above
-  come from runs of the tracker changes and of the registered bias answer
-  apart. Not synthesized either: the engine's request queues sized to a
-  host's whole snoop cap (about 3,900 more flops in 2H and 2,800 in 1H), the
-  per-host merge places, two bias paths reworked after their run (resolver
-  verdict into the waiter-list links, -126.2 ps, and the cache set into the
-  lock waiter counts, -112.1 ps), and the writeback route's 256-way selects
-  of its target's state.
+  (`make synth`). The last runs gave -218.6 ps worst and -89.5 ns total
+  negative slack in 28 endpoint groups (2H), and -232.9 ps and -43.7 ns in
+  17 groups (1H). The merged RTL before the last tracker changes gave
+  -245.8 ps and -130 ns in 9 groups (2H), and -236.4 ps and -21.5 ns in 14
+  groups (1H). The last tracker changes closed the six tracker groups of
+  that run, but other tracker groups failed in the next, and groups whose
+  RTL did not change moved by more than 100 ps between runs, mostly through
+  the buffering of nets that reach every entry. The groups that remain are
+  the bias unit's fill, lock and hot-page registers from the bias cache's
+  staged set, the tracker's line poison flags from the engine's completion,
+  its head, tail and pass flags from the link stage's late answer, the
+  stale-writeback log entry, the resource queue heads from the engine's
+  response stage, the engine's issue stage, and in 1H the accelerator's read
+  split and burst landing. `doc/implementation.rst` lists every group of
+  every run.
 - The layout target (`make pnr`), the equivalence check of a routed netlist
   and the gate-level checks are not written.
 - At the reduced sizes (64 trackers, 512 filter sets) several tests fail
@@ -222,9 +214,8 @@ plan that was not hit. No line is excluded.
   tracker keeps same-line order only if the bias unit puts every later
   lookup of a page that has waiters into the same list, which the bias
   interface's notes do not state. The tracker properties that need the
-  reference model run in the proofs only, not in the top-level tests. The
-  write side's unbounded proof took from 33 s to over 1,200 s in runs of the
-  same commit, so it may time out under load. See `doc/formal.rst`.
+  reference model run in the proofs only, not in the top-level tests. See
+  `doc/formal.rst`.
 - A snoop times out up to 128 cycles after `SNOOP_TIMEOUT`, because the engine
   checks one snoop a cycle (stated in the specification).
 - The top-level bias tests preload a zeroed table instead of running
