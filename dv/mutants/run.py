@@ -17,6 +17,8 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new",
            "test", "status"]
 EXCUSES = ("waived", "equivalent", "bounded")
 MAX_WAIVED = 2
+# A proof that runs past this many seconds counts as not proved.
+PROOF_LIMIT = 1800
 
 
 # TABLE
@@ -142,7 +144,8 @@ def prove_equivalent(row, tree, folder):
     config += "[strategy sby]\nuse sby\ndepth 4\nengine smtbmc bitwuzla\n"
     (folder / "mutant.eqy").write_text(config)
     with open(folder / "eqy.log", "w") as log:
-        return subprocess.run(["eqy", "-f", "-d", str(folder / "eqy"), "mutant.eqy"],
+        return subprocess.run(["timeout", str(PROOF_LIMIT), "eqy", "-f", "-d", str(folder / "eqy"),
+                               "mutant.eqy"],
                               cwd=folder, stdout=log, stderr=subprocess.STDOUT).returncode == 0
 
 
@@ -153,7 +156,8 @@ def prove_bound(row, folder):
         return False
     path = REPO / proof.group(0)
     with open(folder / "sby.log", "w") as log:
-        status = subprocess.run(["sby", "-f", "-d", str(folder / "sby"), path.name],
+        status = subprocess.run(["timeout", str(PROOF_LIMIT), "sby", "-f", "-d", str(folder / "sby"),
+                                 path.name],
                                 cwd=path.parent, stdout=log, stderr=subprocess.STDOUT).returncode
     return status == 0
 
