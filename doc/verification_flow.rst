@@ -213,27 +213,28 @@ It prints the lines and branches per unit (the folder under ``rtl/``) and the
 bins hit per cover point. Each run first drops the counts of earlier runs, so
 a run with ``TESTS`` gives the figures of those jobs alone. Builds are kept.
 
-The figures below are the merged counts of the 35 jobs of the coverage run,
-taken with ``make coverage`` in several parts on one build folder. All 90
-bins of the test plan's cover points were hit, and no line is excluded.
+The figures below are the merged counts of the 35 jobs of the coverage run in
+one ``make coverage`` run of ``.ci/run`` (see Where the time goes). All 90 bins
+of the test plan's cover points were hit, and no line is excluded.
 
 ================  ============  ======  ============  ======
 Unit (``rtl/``)   Lines                 Branches
 ================  ============  ======  ============  ======
 accel             485 of 493    98.4%   477 of 477    100.0%
 amo               283 of 283    100.0%  341 of 341    100.0%
-bias              921 of 924    99.7%   1081 of 1088  99.4%
-buffer            47 of 47      100.0%  59 of 59      100.0%
+bias              987 of 988    99.9%   1156 of 1161  99.6%
+buffer            47 of 47      100.0%  58 of 59      98.3%
 common            87 of 176     49.4%   100 of 104    96.2%
 core              16 of 16      100.0%  17 of 17      100.0%
 egress            84 of 84      100.0%  112 of 112    100.0%
 filter            379 of 393    96.4%   421 of 428    98.4%
 ingress           310 of 310    100.0%  347 of 350    99.1%
 mem               227 of 227    100.0%  281 of 281    100.0%
-regs              195 of 195    100.0%  222 of 223    99.6%
+pkg               2 of 2        100.0%  0 of 0
+regs              199 of 199    100.0%  229 of 230    99.6%
 snoop             405 of 407    99.5%   473 of 478    99.0%
-tracker           1626 of 1631  99.7%   1852 of 1865  99.3%
-all design files  5067 of 5188  97.7%   5783 of 5823  99.3%
+tracker           2013 of 2032  99.1%   2300 of 2340  98.3%
+all design files  5524 of 5657  97.6%   6312 of 6378  99.0%
 ================  ============  ======  ============  ======
 
 The lines of ``rtl/common`` that are never reached are the functions of
@@ -255,185 +256,158 @@ failure that is not a known issue. The lint, synthesis lint, the
 SystemVerilog benches and the coverage run start in the background, and the
 tests, the mutants and then the proofs run in the foreground. The proofs
 come last because beside both simulation pools the tracker tasks ran past
-their 900 s limit. The
-tests and the coverage run have up to one module run a core each, as far as
-memory allows (2 GiB a job), so a job may get half a core while both pools
-run. CI therefore passes ``TIMEOUT_SCALE=2``, which doubles the wall-clock
+their 900 s limit. The tests and the coverage run have up to one module run
+a core each, as far as memory allows (2 GiB a job), so a job may get half a
+core while both pools run. The Makefile's default ``JOBS`` follows the same
+rule (one job a core, ``JOB_MIB`` of available memory each) for
+``make test``, ``make mutants`` and ``make formal`` run by hand. ``.ci/run``
+prints the time of every step and of the whole run, and the runner prints
+the peak memory of every build and job. CI therefore passes ``TIMEOUT_SCALE=2``, which doubles the wall-clock
 time-out of every job of both pools.
 
 
 Where the time goes
 -------------------
 
-The figures below were taken on a shared machine (8 cores, 24 GiB) while
-seven other workloads of the same size ran, at a load average of 30 to 47.
-Wall-clock times there are two to three times those of an idle machine, so
-we plan with the CPU seconds that the runner reports for every build and job
-(``BUILD`` and ``TIME`` lines). CPU seconds taken under such load are
-somewhat high as well, so the estimates are upper bounds. The main-simulator
-figures come from one ``make test JOBS=2`` run, and the coverage figures from
-``make coverage JOBS=2`` runs on parts of the list. No full run of either was
-made, and none at ``JOBS=8``.
+Every step was timed in two runs of ``.ci/run`` with an empty ``HOME`` from
+fresh clones, side by side on the 8-core machine. The two-core run had cores
+0 and 1 (``taskset -c 0,1``, 2 + 2 jobs) and ran the commit before the write
+side's k-induction proof and the last tracker changes. The other run had the
+remaining six cores (``taskset -c 2-7``, 6 + 5 jobs) and ran the final RTL.
+No run on all eight cores alone was made. Times are wall-clock seconds, with
+the CPU seconds of builds and jobs after the slash, as ``.ci/run`` and the
+runner print them.
 
-======================================  =====  ======
-Coverage build                          CPU s  Wall s
-======================================  =====  ======
-``ak_dcoh_2h``, 64 trackers, 512 sets   544    1,552
-``ak_dcoh_1h``, 64 trackers, 512 sets   496    1,042
-``tb_tracker``, 256 entries (left out)  396    1,053
-``tb_tracker``, 64 entries              185    526
-``tb_filter`` (6bd4dd)                  108    239
-``tb_filter`` (3b2c41)                  108    189
-``tb_filter`` (24f939)                  107    230
-``tb_snoop`` (59d00a)                   102    269
-``tb_snoop`` (73458a)                   96     254
-``tb_accel``, 24 bursts                 87     224
-``tb_accel``                            87     213
-``tb_bias``                             79     198
-``tb_amo``                              43     115
-======================================  =====  ======
+=========================================  ================  ================
+Step                                       6 cores (2 to 7)  2 cores (0 and 1)
+=========================================  ================  ================
+Set-up (packages, virtual environment)     23                33
+``make lint``, in the background           239               378
+``make elab``, in the background           22                26
+``make unit-sv``, in the background        3                 5
+``make coverage``, in the background       1,660             4,291
+``make test``                              1,802             5,846
+``make mutants``                           791               3,676 (failed)
+``make formal``                            921               1,314
+Whole run                                  3,537             10,869
+=========================================  ================  ================
 
-A full-size ``ak_dcoh_1h`` generates 219 MB of C++, against 99 MB at the
-reduced sizes. Its build was stopped before the end, because no coverage job
-uses it. The main simulator compiles inside each job, so its builds are part
-of the job times.
+The six-core run ended with ``322 passed, 0 failed``. The two-core run ended
+with ``321 passed, 1 failed``, the failure being mutant m05 below. On two
+cores the whole run took 181 minutes, and ``make test`` with the coverage
+run beside it already took 98 minutes, so keeping every test and check
+there needs the tests themselves to use less CPU. On six cores it took 59
+minutes, against the 30 aimed at on 8.
 
-================  ==================================================  ==========
-Target            Run                                                 Wall s
-================  ==================================================  ==========
-``make lint``     both builds, Verilator (50 and 57 s CPU) and slang  398 to 501
-``make elab``     both builds                                         54
-``make unit-sv``  both benches                                        5
-``make formal``   five tracker tasks, one at a time                   1,049
-``make mutants``  22 baseline tests and 28 rows, ``JOBS=2``           3,095
-================  ==================================================  ==========
+The proofs ran as follows (seconds, ``make formal``):
 
-The first two coverage jobs waited for their build, which their wall times
-include. The job times follow, longest first, in seconds. "Main" is ``make test`` on
-the main simulator and "cov" is ``make coverage``. A job marked "(time-out)"
-hit its wall-clock limit under the load, so its CPU figure is a lower bound.
-"left out" is a job that is not in the coverage run, and "not run" had no
-figure when these notes were written. ``test_smoke`` and ``test_reset_idle``
-took 12 to 14 s of CPU each on the main simulator in separate runs.
+=======================  ========  ========
+Task                     6 cores   2 cores
+=======================  ========  ========
+filter ``exclusive``     5         3
+mem ``ahead``            6         126
+egress                   15        20
+tracker ``entries``      174       165
+tracker ``order``        185       204
+tracker ``response``     201       214
+tracker ``cover``        198       202
+tracker ``drain``        915       979
+=======================  ========  ========
 
-==================================  ==============  ==========  ========  =========
-Job                                 CPU, main       Wall, main  CPU, cov  Wall, cov
-==================================  ==============  ==========  ========  =========
-``test_two_host[2h]``               259             394         left out
-``test_tracker[tracker-256]``       234             453         left out
-``test_protocol_cases[2h]``         219             459         78        128
-``test_throughput[1h]``             206             498         left out
-``test_atomics[1h]``                181             429         127       345
-``test_isolation[2h]``              172             457         left out
-``test_page_bias[2h-review]``       167 (time-out)  300         left out
-``test_page_bias[2h-rate-mix]``     166 (time-out)  300         left out
-``test_accel_port[1h]``             153 (time-out)  420         left out
-``test_backpressure[1h]``           137             216         67        1,391
-``test_page_bias[2h-clear]``        135 (time-out)  300         left out
-``test_page_bias[2h-cache]``        130 (time-out)  300         30        49
-``test_page_bias[1h-rate-mix]``     128 (time-out)  300         left out
-``test_page_bias[1h-rate-random]``  125 (time-out)  300         left out
-``test_acceptance[1h]``             122             357         40        107
-``test_page_bias[1h-cache]``        122 (time-out)  300         35        112
-``test_page_bias[1h-clear]``        122 (time-out)  300         31        98
-``test_page_bias[1h-review]``       122 (time-out)  300         20        65
-``test_page_bias[1h-flip]``         120 (time-out)  300         20        61
-``test_page_bias[1h-rate-same]``    116 (time-out)  300         left out
-``test_page_bias[2h-flip]``         114 (time-out)  300         20        39
-``test_registers[1h]``              110             293         55        164
-``test_registers[2h]``              110 (time-out)  300         53        102
-``test_tracker[tracker-64]``        107             192         69        228
-``test_snoop[1h]``                  106             240         32        92
-``test_ordering[1h]``               102 (time-out)  300         56        164
-``test_snoop[2h]``                  98              238         29        54
-``test_capacity[1h-sets64]``        90              215         left out
-``test_capacity[2h-sets64]``        88              209         left out
-``test_acceptance[2h]``             79              225         left out
-``test_bad_input[1h]``              75              95          46        1,337
-``test_snoop_errors[2h]``           75              145         23        44
-``test_memory_errors[1h]``          60              189         29        78
-``test_reset[1h]``                  45              151         16        39
-``test_review[2h]``                 45              89          43        101
-``test_snoop_engine[snoop-2h]``     44              125         40        99
-``test_filter[filter-4096]``        41              127         left out
-``test_amo[amo]``                   38              88          25        72
-``test_snoop_engine[snoop-1h]``     36              95          28        66
-``test_isolation[2h-sets64]``       35              84          left out
-``test_accel[accel-24]``            24              63          11        26
-``test_accel[accel]``               22              60          12        35
-``test_coherent_limits[1h]``        22              40          10        29
-``test_filter[filter-512]``         20              52          12        23
-``test_bias[bias]``                 18              54          13        35
-``test_filter[filter-64]``          17              38          10        19
-``test_isolation[2h-trackers64]``   15              40          left out
-``test_reset_idle[2h]``             14              28          4         6
-``test_reset_idle[1h]``             12              22          6         18
-``test_smoke[1h]``                  12              25          4         12
-``test_smoke[2h]``                  12              20          3         3
-``test_accel_port[1h-coverage]``    coverage only               37        47
-==================================  ==============  ==========  ========  =========
+The write side's 126 s on two cores is the old ``abc pdr`` harness.
 
-CI time
--------
+In the two-core run the bound proof of mutant m05 still used the ``abc pdr``
+harness, ran for 53 minutes and was stopped by hand, so that run's mutant step
+failed and its time holds those 53 minutes. With the k-induction harness the
+same proof takes 6 s. The run's ``make formal`` also ran the old harness.
 
-The estimate adds the CPU minutes of every part. Where a job had no figure,
-its main-simulator time is taken as twice its coverage time, or its coverage
-time as half its main time, which is the ratio of the jobs measured both
-ways (0.3 to 0.95, most near 0.5).
+The coverage builds share one build per design, at 64 trackers and 512
+filter sets. Peak memory is the resident size of the largest process of the
+build (Verilator or one of its two compiler processes).
 
-=====================================  ===========  ==================================================
-Part                                   CPU minutes  Basis
-=====================================  ===========  ==================================================
-``make test``, 51 jobs                 80           all measured (4,822 s), 15 of them cut by time-outs
-``make coverage``, 11 builds           37           8 measured, 3 estimated at 100 to 150 s
-``make coverage``, 35 jobs             21           about half measured, the rest estimated from the
-                                                    main times
-``make mutants``                       38           all 54 runs measured (2,267 s), 3 of them cut by
-                                                    time-outs
-``make formal``                        17.5         1,049 s of wall time, an upper bound
-``make lint``, ``elab``, ``unit-sv``   4            about 110 s of Verilator and 54 s of synthesis lint
-Total                                  197.5
-=====================================  ===========  ==================================================
+==============  ===========  ===========  ========
+Coverage build  6 cores      2 cores      Peak MiB
+==============  ===========  ===========  ========
+``ak_dcoh_1h``  1,077 / 627  1,194 / 652  668
+``ak_dcoh_2h``  1,137 / 670  995 / 710    680
+``tb_accel``    176 / 104    216 / 107    371
+``tb_accel``    190 / 105    223 / 111    370
+``tb_amo``      101 / 53     121 / 53     370
+``tb_bias``     150 / 87     181 / 89     370
+``tb_filter``   204 / 122    269 / 134    371
+``tb_filter``   253 / 152    280 / 139    370
+``tb_snoop``    176 / 104    299 / 136    370
+``tb_snoop``    201 / 116    314 / 144    371
+``tb_tracker``  452 / 254    497 / 233    598
+==============  ===========  ===========  ========
 
-With 8 cores the tests, the coverage run and the background checks share the
-cores first, and the mutants follow the tests while the coverage run goes
-on. With every core busy the 197.5 CPU minutes take 25 minutes. The last
-module runs of the pools leave cores idle for about 3 minutes and the set-up
-takes about 2, so a run should take about 30 minutes, at the target. The
-proofs run one after another on one process (1,049 s under the load above)
-and end inside that time. With 2 cores the same work takes 99 minutes, and
-with the tails and the set-up about 104 minutes, inside the limit of 120.
-Fifteen main-simulator jobs, every ``test_page_bias`` job among them, and
-three mutant rows hit their time-outs under the load, so their CPU figures
-and the total are lower bounds.
+The jobs follow, slowest first on two cores. "Main" is ``make test`` and
+"cov" is ``make coverage``. Peak memory is the largest resident size of a
+job's processes in the six-core run. Every full-size module run stayed
+under 810 MiB, so the 2 GiB a job that ``.ci/run`` and the Makefile allow
+leaves room for a coverage build's two compiler processes.
 
-Both figures were taken under load and carry a large error. The C++ of a
-top built without ``--public-flat-rw`` measured 60 MB against 99 MB, which would take some 12 CPU minutes off the coverage
-builds, but the tests reach into the design (the commit monitor, the filter
-RAMs and their checkers), so that change needs a list of the signals they
-use and was not made.
-
-These are estimates from the figures above. One full run of ``.ci/run`` was
-then made on 8 cores with an empty ``HOME`` in a fresh clone, with the
-proofs still in the background: it took 25 minutes, ``make test`` passed
-315 tests with one known issue, ``make mutants`` killed or bounded its 28
-rows, and it failed on two counts. The four bounded tracker proofs ran past
-their 900 s limit beside the simulation pools, and eight jobs of the
-coverage run failed at the reduced sizes (listed above). The proofs were
-then moved to the foreground after the mutants, those jobs were left out of
-the coverage run, and the core rows m34 and m35 were added to the mutants
-of CI. The coverage report, run again on the data of that run without the
-eight jobs, passed. The script in that final form has not been run whole.
-The proofs of the final design, run alone on the idle machine with
-``make formal JOBS=8``, all passed, the longest (the tracker's drain) in
-640 s, so a run should take about 36 minutes on 8 cores. Because the drain
-used more than two thirds of the 900 s limit there, the limit of a task was
-raised to 1,800 s. No full 2-core CI run was made on
-this machine. To check the script itself,
-``.ci/run`` was run on two cores (``taskset -c 0,1``) with an empty ``HOME``,
-``TESTS=test_smoke`` and ``MUTANT_UNITS=amo``, once before the time-outs
-were doubled and once in its final form. Both runs passed the tests, the
-three mutant rows of the atomic unit, lint, synthesis lint, the
-SystemVerilog benches and the proofs, failed ``make coverage`` as it must
-with one test module (82.1% of lines and 8 of 90 bins), and ended with
-``10 passed, 1 failed`` and exit status 1, after 12 and 9 minutes.
+==================================  =============  =============  ============  ============  ========
+Job                                 Main, 6 cores  Main, 2 cores  Cov, 6 cores  Cov, 2 cores  Peak MiB
+==================================  =============  =============  ============  ============  ========
+``test_two_host[2h]``               731 / 423      1,047 / 445    left out      left out      771
+``test_throughput[1h]``             431 / 269      648 / 311      left out      left out      791
+``test_tracker[tracker-256]``       395 / 226      643 / 292      left out      left out      462
+``test_protocol_cases[2h]``         419 / 247      577 / 280      252 / 132     294 / 147     784
+``test_accel_port[1h]``             448 / 255      445 / 273      left out      left out      800
+``test_atomics[1h]``                401 / 240      549 / 261      317 / 171     370 / 183     783
+``test_backpressure[1h]``           363 / 225      498 / 252      206 / 115     209 / 104     793
+``test_capacity[2h-sets64]``        365 / 215      476 / 236      left out      left out      775
+``test_isolation[2h]``              382 / 229      460 / 230      left out      left out      770
+``test_ordering[1h]``               396 / 218      192 / 190      141 / 75      143 / 71      793
+``test_acceptance[1h]``             310 / 181      359 / 186      80 / 44       81 / 41       799
+``test_registers[2h]``              351 / 186      179 / 178      170 / 96      196 / 97      772
+``test_bad_input[1h]``              258 / 142      411 / 150      144 / 80      148 / 76      785
+``test_registers[1h]``              331 / 186      150 / 149      147 / 80      144 / 72      799
+``test_capacity[1h-sets64]``        234 / 139      290 / 144      left out      left out      796
+``test_page_bias[2h-clear]``        171 / 115      138 / 137      left out      left out      778
+``test_page_bias[2h-cache]``        169 / 112      137 / 136      102 / 57      158 / 76      777
+``test_snoop[1h]``                  191 / 118      276 / 136      83 / 45       95 / 46       797
+``test_page_bias[2h-rate-mix]``     141 / 131      132 / 132      left out      left out      784
+``test_page_bias[1h-cache]``        242 / 133      129 / 128      83 / 45       114 / 57      796
+``test_snoop[2h]``                  186 / 116      251 / 125      96 / 52       110 / 55      770
+``test_gap_lane_rate[2h]``          178 / 106      241 / 120      left out      left out      781
+``test_page_bias[2h-review]``       119 / 100      119 / 119      left out      left out      779
+``test_page_bias[1h-clear]``        213 / 116      119 / 118      76 / 42       104 / 51      781
+``test_page_bias[1h-rate-random]``  202 / 110      118 / 117      left out      left out      795
+``test_page_bias[1h-rate-mix]``     213 / 114      113 / 113      left out      left out      792
+``test_acceptance[2h]``             173 / 105      112 / 112      left out      left out      784
+``test_tracker[tracker-64]``        170 / 91       222 / 110      99 / 55       124 / 62      261
+``test_gap_coherence[2h]``          99 / 99        114 / 109      left out      left out      781
+``test_snoop_errors[2h]``           166 / 98       221 / 109      65 / 35       86 / 43       766
+``test_gap_coherence[1h]``          88 / 87        111 / 108      left out      left out      803
+``test_page_bias[1h-rate-same]``    164 / 89       106 / 105      left out      left out      796
+``test_gap_registers[1h]``          69 / 69        102 / 95       61 / 36       103 / 50      786
+``test_gap_isolation[2h]``          70 / 69        98 / 94        left out      left out      777
+``test_gap_registers[2h]``          64 / 63        100 / 93       57 / 34       103 / 50      780
+``test_page_bias[2h-flip]``         138 / 73       87 / 85        left out      left out      774
+``test_memory_errors[1h]``          140 / 85       85 / 84        74 / 39       63 / 31       787
+``test_page_bias[1h-flip]``         154 / 84       85 / 84        left out      left out      786
+``test_snoop_engine[snoop-2h]``     128 / 73       164 / 82       79 / 45       85 / 48       147
+``test_page_bias[1h-review]``       171 / 95       82 / 82        left out      left out      797
+``test_review[2h]``                 141 / 74       164 / 77       130 / 70      128 / 63      512
+``test_reset[1h]``                  139 / 78       74 / 74        42 / 21       34 / 17       800
+``test_accel_port[1h-coverage]``    coverage only  coverage only  129 / 71      144 / 72      106
+``test_amo[amo]``                   116 / 60       136 / 68       52 / 29       73 / 37       94
+``test_snoop_engine[snoop-1h]``     95 / 57        124 / 63       40 / 25       71 / 35       139
+``test_gap_lane_rate[1h]``          56 / 56        65 / 62        left out      left out      786
+``test_filter[filter-4096]``        75 / 46        117 / 58       left out      left out      188
+``test_gap_set_invalidation[2h]``   41 / 42        53 / 52        27 / 15       44 / 21       776
+``test_coherent_limits[1h]``        51 / 43        49 / 49        28 / 15       41 / 19       789
+``test_isolation[2h-sets64]``       74 / 43        90 / 45        left out      left out      780
+``test_filter[filter-512]``         42 / 25        70 / 35        41 / 22       43 / 21       150
+``test_bias[bias]``                 49 / 31        66 / 33        40 / 21       43 / 22       146
+``test_accel[accel]``               44 / 25        62 / 31        21 / 12       28 / 14       153
+``test_isolation[2h-trackers64]``   68 / 36        31 / 31        left out      left out      507
+``test_accel[accel-24]``            43 / 24        55 / 27        32 / 17       34 / 17       140
+``test_smoke[2h]``                  16 / 20        15 / 24        8 / 5         6 / 5         778
+``test_reset_idle[2h]``             19 / 19        26 / 24        12 / 6        19 / 9        778
+``test_smoke[1h]``                  19 / 24        25 / 24        7 / 4         10 / 5        801
+``test_reset_idle[1h]``             22 / 22        24 / 24        11 / 6        20 / 9        787
+``test_filter[filter-64]``          40 / 24        43 / 21        31 / 16       32 / 17       148
+==================================  =============  =============  ============  ============  ========

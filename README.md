@@ -96,8 +96,8 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | 20,000-atomic mix over 64 lines | matches the model | matches | `make test` (`test_atomics`) |
 | Filter capacity, 64 sets, footprint 4,096 lines | final memory matches the model | matches | `make test` (`test_capacity`) |
 | Bad input, 1% mixed into coherent traffic, ten silent snoops, an uncorrectable filter error | no mismatch, every bad message logged, all entries drain | passes in both builds | `make test` (`test_acceptance`) |
-| Line coverage of the design files | 90% | 97.6% (5,407 of 5,540) | `make coverage` |
-| Branch coverage of the design files | 90% | 99.0% (6,162 of 6,227) | `make coverage` |
+| Line coverage of the design files | 90% | 97.6% (5,524 of 5,657) | `make coverage` |
+| Branch coverage of the design files | 90% | 99.0% (6,312 of 6,378) | `make coverage` |
 | Cover point bins of the test plan | every bin hit | 90 of 90 | `make coverage` |
 | Mutants, one-line faults drawn across the units | 30 killed or proved, at most two waived | 29 killed, 1 bounded by a proof (m05), none waived | `make mutants` |
 | Protocol model, message level | no violation | 2,079,000 states, no violation | `make model` |
@@ -144,6 +144,29 @@ reduced sizes run in `make test` only (`coverage = false` in
 `dv/tests/tests.toml`, with the reasons in `doc/verification_flow.rst`). The
 run fails below 90% of lines or branches, or on a cover point bin of the test
 plan that was not hit. No line is excluded.
+
+Figures of the last `make coverage` run, per folder of `rtl/`:
+
+| Unit | Lines | Branches |
+|---|---|---|
+| accel | 485 of 493 (98.4%) | 477 of 477 (100%) |
+| amo | 283 of 283 (100%) | 341 of 341 (100%) |
+| bias | 987 of 988 (99.9%) | 1,156 of 1,161 (99.6%) |
+| buffer | 47 of 47 (100%) | 58 of 59 (98.3%) |
+| common | 87 of 176 (49.4%) | 100 of 104 (96.2%) |
+| core | 16 of 16 (100%) | 17 of 17 (100%) |
+| egress | 84 of 84 (100%) | 112 of 112 (100%) |
+| filter | 379 of 393 (96.4%) | 421 of 428 (98.4%) |
+| ingress | 310 of 310 (100%) | 347 of 350 (99.1%) |
+| mem | 227 of 227 (100%) | 281 of 281 (100%) |
+| pkg | 2 of 2 (100%) | none |
+| regs | 199 of 199 (100%) | 229 of 230 (99.6%) |
+| snoop | 405 of 407 (99.5%) | 473 of 478 (99.0%) |
+| tracker | 2,013 of 2,032 (99.1%) | 2,300 of 2,340 (98.3%) |
+| all design files | 5,524 of 5,657 (97.6%) | 6,312 of 6,378 (99.0%) |
+
+The lines of `rtl/common` that are never counted as run are functions that
+only compute parameters.
 
 ## Known issues
 
@@ -221,22 +244,23 @@ plan that was not hit. No line is excluded.
 - The top-level bias tests preload a zeroed table instead of running
   `BIAS_CLEAR` first (except the clear test), to keep each job short. No test
   puts a table read on the AXI ID of outstanding tracker reads on purpose.
-- The tracker's own bench at 256 entries took 460 s against 572 s before its
-  speed-up, run side by side at a load average of 35 to 40, and 207 s before
-  it at a load average of 5 (`make test`, `test_tracker[tracker-256]`). It is
-  over the 3 minutes a job should take on a loaded machine.
+- The tracker's own bench at 256 entries (`test_tracker[tracker-256]`) took
+  395 s in the six-core CI run and 643 s in the two-core run, against the
+  3 minutes a job should take. Beside the old bench on the same RTL at a
+  load average of about 11, its last speed-up took it from 271 s to 208 s.
+  It was not timed on an idle machine.
 - The memory agent's channels are still the testbench's own AXI4 slave, not
   cocotbext-axi. Its R and B sources cannot keep the reorder-at-handshake
   behaviour on cocotbext-axi's sources, and AW, W and AR were not moved.
   The cocotb-coverage points in `dv/env/coverage.py` are sampled but not
   counted by `make coverage`.
-- The scripts are longer than a few short files: the test runner has 462
-  lines, the mutant runner and mutator 398, and the synthesis script 295.
-- The CI script in its final form has not been run whole. Its one full run on 8
-  cores took 25 minutes with the proofs beside the simulation pools, where
-  the tracker proofs ran past their limit, so the proofs now run after the
-  mutants. With their time on an idle machine (11 minutes, the tracker's
-  drain the longest) a run should take about 36 minutes, over the 30 aimed
-  at. No 2-core run was made; the
-  estimate from CPU time is about 104 minutes, inside the limit of 120. See
+- The scripts are longer than a few short files: the test runner has 468
+  lines, the mutant runner and mutator 402, and the synthesis script 295.
+- CI is far over its time on two cores. `.ci/run` restricted to cores 0
+  and 1 spent 98 minutes on `make test` with the coverage run beside it,
+  before its mutants and proofs, and 181 minutes in all, against the 100
+  minutes that the whole run must stay under. Beside it on the other six cores the whole run took
+  59 minutes, against the 30 aimed at on 8 cores. The jobs are
+  capped by memory (2 GiB a job, against a measured peak of 803 MiB), but
+  the tests themselves were not shortened. See the time table in
   `doc/verification_flow.rst`.
