@@ -249,6 +249,20 @@ only compute parameters.
   3 minutes a job should take. Beside the old bench on the same RTL at a
   load average of about 11, its last speed-up took it from 271 s to 208 s.
   It was not timed on an idle machine.
+- Found in the synthesis log, not by a test: after power-up the netlist can
+  hold an unknown value in the tracker's `merge_rejected_q` where the RTL
+  has a known one, because the select of its two equal arms comes from
+  registers without reset (the atomic unit's `done_q` among them). Only a
+  gate-level simulation from power-up would see it.
+- Found by reading the tracker changes, not by a test: a free entry on
+  offer takes its lane's request in every cycle, and an internal entry's
+  fields are written one cycle after it takes lane 1's offer. This relies on
+  nothing reading an entry's fields in the cycle after its allocation, which
+  no assertion states. The engine's completion still selects the owner's
+  request over all 256 entries before it writes the line poison flags.
+- The tracker bench writes its inputs through cocotb's internal handle
+  calls, which holds only while cocotb stays at the version pinned in
+  `dv/requirements.txt`.
 - The memory agent's channels are still the testbench's own AXI4 slave, not
   cocotbext-axi. Its R and B sources cannot keep the reorder-at-handshake
   behaviour on cocotbext-axi's sources, and AW, W and AR were not moved.
