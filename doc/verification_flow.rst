@@ -317,7 +317,7 @@ tracker ``drain``        915       979
 The write side's 126 s on two cores is the old ``abc pdr`` harness.
 
 In the two-core run the bound proof of mutant m05 still used the ``abc pdr``
-harness, ran for 53 minutes and was stopped by hand, so that run's mutant step
+harness and was stopped after 53 minutes, so that run's mutant step
 failed and its time holds those 53 minutes. With the k-induction harness the
 same proof takes 6 s. The run's ``make formal`` also ran the old harness.
 
