@@ -134,7 +134,7 @@ Tests
    "", "``test_stale_writeback_beside_waiting_entry``", "2H", "an atomic waits for its pass behind a set invalidation, host 1 (no longer covered by any snoop) sends a ``WR_EVICT`` of the line, then host 0 writes back. The stale one is discarded and logged, and host 0's data reaches the atomic and memory"
    "", "``test_evict_beside_waiting_entry``", "1H, 2H", "a lane 1 write waits behind an ``RD_S`` of another line of its page, whose bias fill memory holds back, while host 0 evicts the line. The ``EVICT`` is answered, and the write snoops host 0 exactly once, which answers ``RspI``"
    "``test_gap_isolation``", "``test_recalls_keep_quota_min``", "2H", "with memory held, host 0 reads new lines of 120 one-way sets that hold its dirty lines, so each read needs a recall. Host 1 still gets its ``QUOTA_MIN_1`` of 32 entries"
-   "", "``test_silent_host_leaves_other_snoops``", "2H", "host 1 never answers, has a set invalidation and its 32 snoops out and more requests for it waiting, some of them snooping both hosts. Snoops to host 0 alone issue and complete before any of host 1's can time out"
+   "", "``test_silent_host_leaves_other_snoops``", "2H", "host 1 never answers, has a set invalidation and every ``INV`` the tracker may send it out and more requests for it waiting, some of them snooping both hosts. Snoops to host 0 alone issue and complete before any of host 1's can time out. Host 1's requests get their entries through ``QUOTA_MIN_1``, and host 0's requests are sized from the entries left to lane 0, so the case holds at 64 trackers"
    "``test_gap_lane_rate``", "``test_lane1_rate_during_bias_walks``", "1H, 2H", "host 0 flips three pages back and forth with 48 reads parked behind each flip. Host 1's read and write mix keeps 0.9 messages per cycle over 8,192 cycles (2H), and accelerator reads and writes keep 0.9 line requests per cycle over 2,048 cycles (1H)"
    "``test_gap_set_invalidation``", "``test_silent_set_invalidations_within_bound``", "2H", "uncorrectable errors in six filter sets while host 1 never answers. Every read that met an error set is answered within the response bound"
    "``test_gap_registers``", "``test_quarantine_clamped_to_depth``", "1H, 2H", "``QUARANTINE`` reads back clamped to the quarantine table's depth (64 in 1H, 32 in 2H)"

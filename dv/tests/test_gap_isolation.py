@@ -32,7 +32,10 @@ CAP_ANSWERED_BASE = 0x500
 CAP_SETTLE = 200
 CAP_SET_BASE = 0x600
 CAP_SET_INVALIDATIONS = 1
+CAP_ANSWERED_SHARE = 16  # TRACKERS / 16 lines for host 1's requests
+CAP_BOTH_SHARE = 8  # an eighth of lane 0's entries for lines held by both hosts
 TIMEOUT_SLACK = 128
+WRITEBACK_RESERVE_SHARE = 8  # TRACKERS / 8 entries per host
 
 
 def for_builds(*builds):
@@ -159,9 +162,22 @@ class test_silent_host_leaves_other_snoops(DcohBaseTest):
             await env.wait_quiet()
             return [agent.dpa_line(env.host_address(host, index, shared=True)) for index in indices]
 
-        silent_indices = [CAP_SILENT_BASE + offset for offset in range(CAP_SILENT_LINES)]
-        both_indices = [CAP_BOTH_BASE + offset for offset in range(CAP_BOTH_LINES)]
-        answered_indices = [CAP_ANSWERED_BASE + offset for offset in range(CAP_ANSWERED_LINES)]
+        # FOOTPRINT
+        # Host 1's requests get their entries through QUOTA_MIN_1, and host 0's
+        # waiting requests fit in the entries left to lane 0. Below full size
+        # the footprint shrinks with the tracker.
+        answered_count = min(CAP_ANSWERED_LINES, env.trackers // CAP_ANSWERED_SHARE)
+        await env.registers.write(spec.REG_QUOTA_MIN_1, answered_count)
+        int_reserve = spec.reset_values(env.trackers, env.two_hosts, env.has_accel)[spec.REG_INT_RESERVE]
+        lane_room = env.trackers - 2 * (env.trackers // WRITEBACK_RESERVE_SHARE) - int_reserve - answered_count
+        both_count = min(CAP_BOTH_LINES, lane_room // CAP_BOTH_SHARE)
+        silent_count = min(CAP_SILENT_LINES, lane_room - CAP_SET_INVALIDATIONS - both_count)
+        env.log.info("footprint: %d silent lines, %d lines held by both hosts, %d answered lines",
+                     silent_count, both_count, answered_count)
+
+        silent_indices = [CAP_SILENT_BASE + offset for offset in range(silent_count)]
+        both_indices = [CAP_BOTH_BASE + offset for offset in range(both_count)]
+        answered_indices = [CAP_ANSWERED_BASE + offset for offset in range(answered_count)]
         silent_lines = await take(1, silent_indices)
         both_lines = await take(1, both_indices, exclusive=False)
         await take(0, both_indices, exclusive=False)
@@ -214,7 +230,7 @@ class test_silent_host_leaves_other_snoops(DcohBaseTest):
         if not silent.snoops:
             env.error("h1 took no snoop")
             env.check()
-        held_back = CAP_SILENT_LINES + CAP_BOTH_LINES + CAP_SET_INVALIDATIONS - len(silent.snoops)
+        held_back = silent_count + both_count + CAP_SET_INVALIDATIONS - len(silent.snoops)
         if held_back <= 0:
             env.error(f"h1 took all {len(silent.snoops)} snoops at once, so none waited for its cap")
         first_timeout = min(snoop.cycle for snoop in silent.snoops) + CAP_TIMEOUT - TIMEOUT_SLACK
