@@ -14,8 +14,7 @@ Later findings are in the same table. B1 to B4 come from a review of the
 registered bias answer (one added cycle between the bias cache and the
 tracker's link stage), made before its RTL was written by a reader who had only
 the specification and a one-page note of the stage. G1 to G10 are gaps found in
-the built design by tests and probes. G10 is still open and is listed in the
-README's known issues.
+the built design by tests and probes.
 
 .. list-table::
    :header-rows: 1
@@ -352,8 +351,15 @@ README's known issues.
    * - G10
      - Set invalidations run one at a time, each waiting for a silent host's
        timeout, so with six sets hit by uncorrectable errors the later reads
-       are answered after 5,210 and 6,232 cycles, past the response bound.
+       are answered after 5,210 and 6,232 cycles, past the response bound of
+       4,256.
      - Medium
-     - Not fixed.
+     - The engine keeps one set invalidation context per lock entry of the
+       filter, named by an ``id`` in the request and returned with done, so
+       the ``INV_SET`` of all four locked sets are out at once. The tracker
+       keeps four slots per host for them (28 ``INV`` per host in 2H, 60 in
+       1H), which replaces the single slot of G7. The reads now take 1,109
+       to 2,138 cycles.
      - ``test_gap_set_invalidation.test_silent_set_invalidations_within_bound``
-       (2H), listed as a known issue.
+       (2H, full and 64-tracker size), and the unit tests
+       ``test_set_invalidations_side_by_side`` of the engine and the filter.

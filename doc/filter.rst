@@ -140,9 +140,12 @@ Errors and set invalidation
   retry locks the set later. A report that finds the four-entry report queue
   full is dropped and pulses ``elog.lost``.
 - A locked set waits in ``LockDrain`` until a poll returns no busy way, then
-  sends ``setinv_req_t`` with the set and every host of the build. One
-  INV_SET is out at a time, because done carries no set. Timed-out hosts
-  are ignored, because the whole set is rewritten.
+  sends ``setinv_req_t`` with the set, every host of the build and its lock
+  entry as ``id``. The engine keeps one context per lock entry and returns
+  the id with done, so all four locked sets can have their INV_SET out at
+  once. One request is on the port at a time, and ready entries take the
+  port lowest entry first. Timed-out hosts are ignored, because the whole
+  set is rewritten.
 - After done the entry claims the set's bank a cycle ahead and writes the
   all-zero word in the first cycle no lane writes that bank. The set is
   unlocked in the next cycle, so a later pass reads the empty set.
@@ -176,9 +179,10 @@ Checks
 pass is held stable and sits on its own bank's port, that every result
 belongs to an open pass of a valid entry, that refused results carry no
 snoop or grant, that no two lane stages hold one set, that a bank is never
-read and written together, that lock entries hold distinct sets, that one
-INV_SET is out at a time for a locked set, and that error reports are held
-stable. The common checkers cover the bank queues and RAM wrappers.
+read and written together, that lock entries hold distinct sets, that an
+INV_SET names its own sending entry and that entry's set, that a done names
+an entry waiting for it, and that error reports are held stable. It covers
+more than one entry waiting for done at once. The common checkers cover the bank queues and RAM wrappers.
 
 The unit testbench (``dv/unit/filter``) runs at 4,096, 512 and 64 sets
 against a transaction model written from the specification. It plays the

@@ -531,9 +531,11 @@ Snoop protocol
 - Snoop tags are 8 bits, and up to 64 snoops are outstanding. In the 2H build
   each target host can hold at most 32 of them. A response is matched by its
   host and its tag.
-- One of each host's places is kept for ``INV_SET``. A host therefore holds at
-  most 31 outstanding ``INV`` in the 2H build (63 in the 1H build), and a set
-  invalidation never delays an ``INV`` to a host that is below that limit.
+- Four of each host's places are kept for ``INV_SET``, one for each set
+  invalidation that can be live (see Set invalidation). A host therefore
+  holds at most 28 outstanding ``INV`` in the 2H build (60 in the 1H build),
+  and a set invalidation never delays an ``INV`` to a host that is below that
+  limit.
 - A host that holds all its snoops delays only the snoops that include it.
   Snoops to the other host are sent meanwhile. This also holds while the
   silent host has every one of its ``INV`` places taken and further snoops to
@@ -636,6 +638,16 @@ set index in bits 6 and up (the filter's set bits) and zeros elsewhere. When
 every host has answered or timed out, the set is rewritten empty and
 unlocked. A ``WR_EVICT`` to a set under invalidation skips its filter pass
 and only writes memory.
+
+Up to four sets are locked at once, and each locked set has its own
+``INV_SET`` to every host, so the set invalidations of different sets run
+side by side and a silent host's timeout is waited out once for all of them.
+A host therefore has up to four ``INV_SET`` outstanding. A double-bit error
+in a further set while four are locked refuses the pass without locking the
+set or logging it, and a retry locks the set once one of the four has been
+unlocked. A request that meets a set under invalidation is answered within
+the response bound while at most eight sets are locked or waiting for a lock,
+because it then waits for at most one set invalidation ahead of its own.
 
 A timed-out ``INV_SET`` poisons nothing, because the block cannot tell which
 lines of the set the host held. The host is dropped from every way of the

@@ -56,7 +56,7 @@ Normal operation
   their slots in port order. A request whose queue is empty takes its slots
   in the cycle of its handshake when it fits.
 - ``req_ready`` is low only while the queue of ``req.hosts`` is full. The
-  tracker keeps at most 31 requests to a host in the engine in 2H (63 in 1H),
+  tracker keeps at most 28 requests to a host in the engine in 2H (60 in 1H),
   so no queue can fill and the port is never refused, even while a host has
   run out of tags. The unit testbench builds the engine with
   ``WAIT_DEPTH`` = 4 to reach a full queue.
@@ -156,7 +156,8 @@ cycle for every timeout in the round). The specification states this bound.
 
 On a timeout the target is resolved timed out, the tag is quarantined with its
 line (or set), ``ElogSnoopTimeout`` is logged and ``snoop_timeout`` pulses. For
-``INV_SET`` the host's bit is set in ``done_timed_out``.
+``INV_SET`` the host's bit is set in its context and reported in
+``done_timed_out``.
 
 Quarantine
 ----------
@@ -177,13 +178,25 @@ once all 256 are busy, quarantined or retired, snoops to that host wait.
 Set invalidation
 ----------------
 
-One set invalidation is held at a time, and ``setinv.req_ready`` stays low
-until it is done. It takes one slot and one tag per target host and goes ahead
-of the request queues in the same cycle. The tracker's mirror of the cap leaves
-one slot per host to it (31 of 32 in 2H, 63 of 64 in 1H), so the slot is
-always there when the set invalidation comes and no request waits for a slot
-that it holds. ``done_valid`` comes when every target host has answered
-``RspI`` or timed out.
+We keep four set invalidation contexts, one per lock entry of the filter.
+The request names its context in ``id``, and ``setinv.req_ready`` is low
+only while that context is live or a target host offers no slot or tag. A
+set invalidation takes one slot and one tag per target host and goes ahead
+of the request queues in the same cycle. A context holds, per host, its slot
+and whether the host is still pending or timed out.
+
+When a target of ``INV_SET`` is resolved, the slot is compared with the
+pending slots of the four contexts in parallel with the slot table read, and
+the hit context clears that host. The context whose last host is resolved
+releases its slots and returns ``done_valid`` with its ``id`` in the next
+cycle. One target is resolved a cycle, so at most one context finishes a
+cycle. Each context's timeout runs on its own slots, so a silent host delays
+all live set invalidations by one timeout, not one per set.
+
+The tracker's mirror of the cap leaves four slots per host to the set
+invalidations (28 of 32 in 2H, 60 of 64 in 1H), so a slot is always there
+when a set invalidation comes and no request waits for a slot that one
+holds.
 
 Writeback check
 ---------------
@@ -225,7 +238,8 @@ Checker
 handshake (request, set invalidation, bisnp, birsp, landing, line write,
 error log) to valid/ready rules, counts the targets held per host from the
 slot acceptances against 64 in all and the per-host cap, requires one done per
-accepted request and per set invalidation, allows a line write only after a
+accepted request and per set invalidation id, covers more than one set
+invalidation live at once, allows a line write only after a
 grant for that entry and a dirty done only after a write, and checks that
 egress never reports a snoop it was not given and that no queue overflows.
 It also checks that an answer arriving while its slot's timeout is compared
@@ -239,8 +253,8 @@ cycle passes without a take while a request fits, that a set with an empty
 queue passes on only the request at the port, and that the port is refused
 only while the queue of its set is full.
 The tracker's own checker (``snoop_slot_left_for_setinv``) counts the snoops
-it holds in the engine per host from its handshakes and requires at most 31
-per host in 2H and 63 in 1H, which keeps the ``INV_SET`` slot free.
+it holds in the engine per host from its handshakes and requires at most 28
+per host in 2H and 60 in 1H, which keeps the four ``INV_SET`` slots free.
 
 Implementation
 --------------
@@ -251,7 +265,8 @@ constraints and request queues of 4, the engine takes about 110,600 cells and 23
 (11,400 um2) in the 1H build, all in flops. The queues now hold a host's
 whole cap, which adds 84 requests of 47 bits in the 2H build and 60 in the
 1H build, about 3,900 and 2,800 flops. This is counted from the widths, and
-the engine has not been synthesized again since. With ideal clocks the worst path
+the engine has not been synthesized again since, nor with the four set
+invalidation contexts and their slot compares. With ideal clocks the worst path
 between registers has 176 ps to spare in 2H (request queue count to the
 reverse translation stage) and 247 ps in 1H (an arrival to the slot's arrival
 count). The paths from the response stage into the slot free lists and tag
@@ -270,7 +285,7 @@ The unit testbench is in ``dv/unit/snoop``: ``tb_snoop.sv`` wraps the engine
 with flat ports, ``snoop_model.py`` is the reference model and
 ``test_snoop_engine.py`` plays tracker, filter, egress, both hosts and their
 ingress, line buffer and error log. The jobs ``snoop-1h`` and ``snoop-2h``
-run the same thirteen tests in each build.
+run the same fourteen tests in each build.
 
 .. csv-table::
    :header: "Test", "Covers"
@@ -282,7 +297,8 @@ run the same thirteen tests in each build.
    "``test_quarantine_release``", "release after ``QUARANTINE`` further timeouts, late answer to a released tag, no reuse of a released tag"
    "``test_tag_retirement``", "all 256 tags retired, snoops to the host stop while those to the other host go on, containment brings the tags back"
    "``test_bad_responses``", "unknown tags, reserved states, dirty data from sharers and for ``INV_SET``, error log backpressure"
-   "``test_set_invalidation``", "``INV_SET`` answered, refused data, timed out, quarantined for every line of the set, late answer"
+   "``test_set_invalidation``", "``INV_SET`` answered, refused data, timed out, quarantined for every line of the set, late answer, set invalidations among requests"
+   "``test_set_invalidations_side_by_side``", "four ``INV_SET`` live at once to a silent host, all done within one timeout of the first acceptance"
    "``test_writeback_check``", "live and quarantined answers against the model every cycle"
    "``test_capacity``", "64 outstanding, 32 per host in 2H, two-host request to full hosts"
    "``test_no_block_between_hosts``", "requests to a full host wait in order while the other host fills, a full queue refuses the port"

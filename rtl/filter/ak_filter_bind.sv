@@ -22,6 +22,7 @@ bind ak_snoop_filter ak_snoop_filter_chk #(
     .setinv_req_ready (setinv.req_ready),
     .setinv_req       (setinv.req),
     .setinv_done_valid(setinv.done_valid),
+    .setinv_done_id   (setinv.done_id),
     .elog_valid       (elog.valid),
     .elog_ready       (elog.ready),
     .elog_entry       (elog.entry)

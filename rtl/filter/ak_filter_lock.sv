@@ -45,7 +45,6 @@ module ak_filter_lock
   logic        [LockEntries-1:0]              draining;
   logic        [LockEntries-1:0]              ready;
   logic        [LockEntries-1:0]              sending;
-  logic        [LockEntries-1:0]              waiting;
   logic        [LockEntries-1:0]              clearing;
 
   always_comb begin
@@ -54,7 +53,6 @@ module ak_filter_lock
       draining[entry] = state_q[entry] == LockDrain;
       ready[entry]    = state_q[entry] == LockReady;
       sending[entry]  = state_q[entry] == LockSend;
-      waiting[entry]  = state_q[entry] == LockWait;
       clearing[entry] = state_q[entry] == LockClear;
     end
   end
@@ -133,12 +131,15 @@ module ak_filter_lock
   end
 
   // ENGINE REQUEST
-  // The engine's done carries no set, so one INV_SET is out at a time.
-  logic                   engine_busy;
+  // Every entry has its own context in the engine, named by the entry index,
+  // so the INV_SETs of different sets are out at once. One request is on the
+  // port at a time.
+  logic                   port_busy;
   logic [LockEntries-1:0] start_grant;
   logic [LockEntries-1:0] clear_grant;
+  logic [LockEntries-1:0] done_hit;
 
-  assign engine_busy = (sending | waiting) != '0;
+  assign port_busy = sending != '0;
 
   always_comb begin
     start_grant = '0;
@@ -146,7 +147,7 @@ module ak_filter_lock
     for (int entry = LockEntries - 1; entry >= 0; entry--) begin
       if (ready[entry]) begin
         start_grant        = '0;
-        start_grant[entry] = !engine_busy;
+        start_grant[entry] = !port_busy;
       end
       if (clearing[entry]) begin
         clear_grant        = '0;
@@ -160,12 +161,19 @@ module ak_filter_lock
     setinv.req.hosts = HostMask;
     for (int entry = 0; entry < LockEntries; entry++) begin
       if (sending[entry]) begin
+        setinv.req.id  = SetInvIdWidth'(entry);
         setinv.req.set = FilterSetWidthMax'(set_q[entry]);
       end
     end
   end
 
-  assign setinv.req_valid = sending != '0;
+  assign setinv.req_valid = port_busy;
+
+  always_comb begin
+    for (int entry = 0; entry < LockEntries; entry++) begin
+      done_hit[entry] = setinv.done_valid && setinv.done_id == SetInvIdWidth'(entry);
+    end
+  end
 
   // SET CLEAR
   // The clear claims its bank a cycle ahead from a register, so the issue
@@ -226,7 +234,7 @@ module ak_filter_lock
           end
         end
         LockWait: begin
-          if (setinv.done_valid) begin
+          if (done_hit[entry]) begin
             state_next[entry] = LockClear;
           end
         end

@@ -6,7 +6,7 @@ package ak_filter_pkg;
   // LANES AND TABLES
   localparam int unsigned NumPassLanes = FilterResultPorts;
   localparam int unsigned StagesInFlight = 3;  // read, decide and write stages of a lane
-  localparam int unsigned LockEntries = 4;
+  localparam int unsigned LockEntries = SetInvLive;
   localparam int unsigned LruWidth = FilterWays - 1;
   localparam int unsigned PollLane = 1;  // busy port shared with the set invalidation
 

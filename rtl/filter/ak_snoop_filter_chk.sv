@@ -28,13 +28,14 @@ module ak_snoop_filter_chk
     input lock_state_e [LockEntries-1:0]              lock_state,
 
     // SET INVALIDATION AND ERROR LOG
-    input logic        setinv_req_valid,
-    input logic        setinv_req_ready,
-    input setinv_req_t setinv_req,
-    input logic        setinv_done_valid,
-    input logic        elog_valid,
-    input logic        elog_ready,
-    input elog_entry_t elog_entry
+    input logic                            setinv_req_valid,
+    input logic                            setinv_req_ready,
+    input setinv_req_t                     setinv_req,
+    input logic                            setinv_done_valid,
+    input logic        [SetInvIdWidth-1:0] setinv_done_id,
+    input logic                            elog_valid,
+    input logic                            elog_ready,
+    input elog_entry_t                     elog_entry
 );
 
   localparam int unsigned IndexWidth = TRACKERS > 1 ? $clog2(TRACKERS) : 1;
@@ -157,8 +158,8 @@ module ak_snoop_filter_chk
     end
   end
 
-  a_one_set_invalidation :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(waiting) <= 1);
+  c_set_invalidations_side_by_side :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(waiting) > 1);
 
   // SET INVALIDATION HANDSHAKE
   logic setinv_req_locked;
@@ -178,10 +179,13 @@ module ak_snoop_filter_chk
   ));
   a_setinv_locked :
   assert property (@(posedge clk) disable iff (!rst_n) setinv_req_valid |-> setinv_req_locked);
-  a_setinv_one_out :
-  assert property (@(posedge clk) disable iff (!rst_n) setinv_req_valid |-> (waiting == '0));
+  a_setinv_from_sender :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setinv_req_valid |-> lock_state[setinv_req.id] == LockSend &&
+      FilterSetWidthMax'(lock_set[setinv_req.id]) == setinv_req.set);
   a_setinv_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) setinv_done_valid |-> (waiting != '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setinv_done_valid |-> waiting[setinv_done_id]);
 
   // ERROR LOG
   a_elog_stable :

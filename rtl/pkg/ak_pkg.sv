@@ -62,6 +62,8 @@ package ak_pkg;
   localparam int unsigned SnoopSlotWidth = $clog2(MaxSnoops);
   localparam int unsigned SnoopsPerHostMax = MaxSnoops / 2;  // 2H cap per target host
   localparam int unsigned SnoopTimeoutWidth = 24;
+  localparam int unsigned SetInvLive = 4;  // set invalidations in flight, one per lock entry
+  localparam int unsigned SetInvIdWidth = $clog2(SetInvLive);
   /* verilator lint_on UNUSEDPARAM */
 
   // HOST OPCODES
@@ -288,6 +290,7 @@ package ak_pkg;
 
   // Set invalidation from the filter
   typedef struct packed {
+    logic [SetInvIdWidth-1:0]     id;  // lock entry, returned with the done
     logic [FilterSetWidthMax-1:0] set;
     logic [NumHosts-1:0]          hosts;
   } setinv_req_t;

@@ -17,6 +17,7 @@ bind ak_snoop_engine ak_snoop_engine_chk #(
     .setinv_ready     (setinv.req_ready),
     .setinv_req       (setinv.req),
     .setinv_done_valid(setinv.done_valid),
+    .setinv_done_id   (setinv.done_id),
     .snp_valid        (snp_valid),
     .snp_ready        (snp_ready),
     .snp              (snp),

@@ -100,11 +100,12 @@ module ak_snoop_engine
   // hold them behind the host's writebacks, and the timer stays stopped.
   logic [MaxSnoops-1:0][ArrivalWidth-1:0] slot_arrived_q;
 
-  logic setinv_active_q;
-  logic [HOSTS-1:0] setinv_hosts_q;
-  logic [HOSTS-1:0] setinv_pending_q;
-  logic [HOSTS-1:0] setinv_timed_out_q;
-  logic [HOSTS-1:0][SnoopSlotWidth-1:0] setinv_slot_q;
+  // Set invalidation contexts, one per lock entry of the filter
+  logic [SetInvLive-1:0] setinv_active_q;
+  logic [SetInvLive-1:0][HOSTS-1:0] setinv_hosts_q;
+  logic [SetInvLive-1:0][HOSTS-1:0] setinv_pending_q;
+  logic [SetInvLive-1:0][HOSTS-1:0] setinv_timed_out_q;
+  logic [SetInvLive-1:0][HOSTS-1:0][SnoopSlotWidth-1:0] setinv_slot_q;
 
   // FREE SLOTS AND TAGS
   logic [HOSTS-1:0] slot_offer_valid;
@@ -118,6 +119,7 @@ module ak_snoop_engine
   // ACCEPTANCE
   snoop_req_t take_req;
   logic [HOSTS-1:0] setinv_targets;
+  logic [SetInvIdWidth-1:0] setinv_id;
   logic snoop_accept;
   logic setinv_accept;
   logic [HOSTS-1:0] accept_targets;
@@ -168,15 +170,20 @@ module ak_snoop_engine
   logic outcome_timed_out;
   logic inv_finish;
   logic partner_note;
-  logic [HOSTS-1:0] setinv_left;
-  logic [HOSTS-1:0] setinv_timed_out;
+  logic [HOSTS-1:0] resolve_host_bit;
+  logic [SetInvLive-1:0] setinv_hit;
+  logic [SetInvLive-1:0][HOSTS-1:0] setinv_left;
+  logic [SetInvLive-1:0][HOSTS-1:0] setinv_timed_out;
+  logic [SetInvLive-1:0] setinv_finish_hit;
   logic setinv_finish;
+  logic [SetInvIdWidth-1:0] setinv_finish_id;
   logic [MaxSnoops-1:0] slot_release;
 
   // OUTPUTS
   logic done_valid_q;
   snoop_done_t done_q;
   logic setinv_done_valid_q;
+  logic [SetInvIdWidth-1:0] setinv_done_id_q;
   logic [HOSTS-1:0] setinv_done_timed_out_q;
   logic snoop_timeout_q;
   logic snoop_sent_q;
@@ -283,9 +290,12 @@ module ak_snoop_engine
   );
 
   // ACCEPTANCE
-  // A set invalidation goes first. It is rare and holds a set locked.
+  // A set invalidation goes first. It is rare and holds a set locked. It
+  // takes the context named by the filter's lock entry, so set invalidations
+  // of different sets are live at once.
   assign setinv_targets = setinv.req.hosts[HOSTS-1:0];
-  assign setinv.req_ready = !setinv_active_q && (setinv_targets & ~host_room) == '0;
+  assign setinv_id = setinv.req.id;
+  assign setinv.req_ready = !setinv_active_q[setinv_id] && (setinv_targets & ~host_room) == '0;
   assign setinv_accept = setinv.req_valid && setinv.req_ready;
 
   always_comb begin
@@ -383,12 +393,34 @@ module ak_snoop_engine
       .elog             (elog)
   );
 
+  // SET INVALIDATION RESOLUTION
+  // The resolved slot is matched against the slots that the contexts still
+  // wait on, which is a compare per context and host beside the slot table
+  // read. A context finishes when its last host answers or times out.
+  assign resolve_host_bit = HOSTS'(1) << resolve_host;
+
+  always_comb begin
+    setinv_finish    = 1'b0;
+    setinv_finish_id = '0;
+    for (int invalidation = 0; invalidation < SetInvLive; invalidation++) begin
+      setinv_hit[invalidation] = 1'b0;
+      for (int host = 0; host < HOSTS; host++) begin
+        setinv_hit[invalidation] = setinv_hit[invalidation] ||
+            (setinv_pending_q[invalidation][host] && setinv_slot_q[invalidation][host] == resolve_slot);
+      end
+      setinv_hit[invalidation] = setinv_hit[invalidation] && resolve_valid && resolve_set;
+      setinv_left[invalidation] = setinv_pending_q[invalidation] & ~resolve_host_bit;
+      setinv_timed_out[invalidation]  = setinv_timed_out_q[invalidation] |
+          ({HOSTS{timeout_fire}} & resolve_host_bit);
+      setinv_finish_hit[invalidation] = setinv_hit[invalidation] && setinv_left[invalidation] == '0;
+      if (setinv_finish_hit[invalidation]) begin
+        setinv_finish    = 1'b1;
+        setinv_finish_id = SetInvIdWidth'(invalidation);
+      end
+    end
+  end
+
   // SLOT RELEASE
-  assign setinv_left = setinv_pending_q & ~(HOSTS'(1) << resolve_host);
-  assign setinv_timed_out = setinv_timed_out_q | ({HOSTS{timeout_fire}} & (HOSTS'(1) << resolve_host));
-
-  assign setinv_finish = resolve_valid && resolve_set && setinv_left == '0;
-
   always_comb begin
     slot_release    = '0;
     slot_give_valid = '0;
@@ -403,12 +435,12 @@ module ak_snoop_engine
         slot_give[snoop_host(HOSTS, resolve_partner)]       = resolve_partner;
       end
     end
-    if (setinv_finish) begin
+    for (int invalidation = 0; invalidation < SetInvLive; invalidation++) begin
       for (int host = 0; host < HOSTS; host++) begin
-        if (setinv_hosts_q[host]) begin
-          slot_release[setinv_slot_q[host]] = 1'b1;
-          slot_give_valid[host]             = 1'b1;
-          slot_give[host]                   = setinv_slot_q[host];
+        if (setinv_finish_hit[invalidation] && setinv_hosts_q[invalidation][host]) begin
+          slot_release[setinv_slot_q[invalidation][host]] = 1'b1;
+          slot_give_valid[host]                           = 1'b1;
+          slot_give[host]                                 = setinv_slot_q[invalidation][host];
         end
       end
     end
@@ -492,28 +524,32 @@ module ak_snoop_engine
   end
 
   // SET INVALIDATION
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      setinv_active_q    <= 1'b0;
-      setinv_hosts_q     <= '0;
-      setinv_pending_q   <= '0;
-      setinv_timed_out_q <= '0;
-    end else if (setinv_accept) begin
-      setinv_active_q    <= 1'b1;
-      setinv_hosts_q     <= setinv_targets;
-      setinv_pending_q   <= setinv_targets;
-      setinv_timed_out_q <= '0;
-    end else if (resolve_valid && resolve_set) begin
-      setinv_active_q    <= !setinv_finish;
-      setinv_pending_q   <= setinv_left;
-      setinv_timed_out_q <= setinv_timed_out;
-    end
-  end
+  for (genvar invalidation = 0; invalidation < SetInvLive; invalidation++) begin : g_setinv
+    logic start;
 
-  always_ff @(posedge clk) begin
-    for (int host = 0; host < HOSTS; host++) begin
-      if (setinv_accept) begin
-        setinv_slot_q[host] <= slot_offer[host];
+    assign start = setinv_accept && setinv_id == SetInvIdWidth'(invalidation);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        setinv_active_q[invalidation]    <= 1'b0;
+        setinv_hosts_q[invalidation]     <= '0;
+        setinv_pending_q[invalidation]   <= '0;
+        setinv_timed_out_q[invalidation] <= '0;
+      end else if (start) begin
+        setinv_active_q[invalidation]    <= 1'b1;
+        setinv_hosts_q[invalidation]     <= setinv_targets;
+        setinv_pending_q[invalidation]   <= setinv_targets;
+        setinv_timed_out_q[invalidation] <= '0;
+      end else if (setinv_hit[invalidation]) begin
+        setinv_active_q[invalidation]    <= !setinv_finish_hit[invalidation];
+        setinv_pending_q[invalidation]   <= setinv_left[invalidation];
+        setinv_timed_out_q[invalidation] <= setinv_timed_out[invalidation];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (start) begin
+        setinv_slot_q[invalidation] <= slot_offer;
       end
     end
   end
@@ -523,12 +559,14 @@ module ak_snoop_engine
     if (!rst_n) begin
       done_valid_q            <= 1'b0;
       setinv_done_valid_q     <= 1'b0;
+      setinv_done_id_q        <= '0;
       setinv_done_timed_out_q <= '0;
     end else begin
       done_valid_q        <= inv_finish;
       setinv_done_valid_q <= setinv_finish;
       if (setinv_finish) begin
-        setinv_done_timed_out_q <= setinv_timed_out;
+        setinv_done_id_q        <= setinv_finish_id;
+        setinv_done_timed_out_q <= setinv_timed_out[setinv_finish_id];
       end
     end
   end
@@ -547,6 +585,7 @@ module ak_snoop_engine
   assign snoop.done_valid      = done_valid_q;
   assign snoop.done            = done_q;
   assign setinv.done_valid     = setinv_done_valid_q;
+  assign setinv.done_id        = setinv_done_id_q;
   assign setinv.done_timed_out = NumHosts'(setinv_done_timed_out_q);
 
   // EVENTS

@@ -23,10 +23,11 @@ module ak_snoop_engine_chk
     input logic        [EntryWidth-1:0] land_entry,
 
     // FILTER
-    input logic        setinv_valid,
-    input logic        setinv_ready,
-    input setinv_req_t setinv_req,
-    input logic        setinv_done_valid,
+    input logic                            setinv_valid,
+    input logic                            setinv_ready,
+    input setinv_req_t                     setinv_req,
+    input logic                            setinv_done_valid,
+    input logic        [SetInvIdWidth-1:0] setinv_done_id,
 
     // HOSTS
     input logic   [HOSTS-1:0] snp_valid,
@@ -75,8 +76,8 @@ module ak_snoop_engine_chk
   logic [MaxTrackers-1:0][     HOSTS-1:0] targets_q;
   logic [MaxTrackers-1:0]                 granted_q;  // landing granted, line not yet written
   logic [MaxTrackers-1:0]                 written_q;  // dirty line written for the request
-  logic                                   setinv_pending_q;
-  logic [      HOSTS-1:0]                 setinv_targets_q;
+  logic [ SetInvLive-1:0]                 setinv_pending_q;
+  logic [ SetInvLive-1:0][     HOSTS-1:0] setinv_targets_q;
   logic [      HOSTS-1:0][CountWidth-1:0] held_q;  // targets held per host
   logic [      HOSTS-1:0][CountWidth-1:0] held_next;
   logic [   CountWidth:0]                 held_total;
@@ -92,7 +93,7 @@ module ak_snoop_engine_chk
       pending_q        <= '0;
       granted_q        <= '0;
       written_q        <= '0;
-      setinv_pending_q <= 1'b0;
+      setinv_pending_q <= '0;
       setinv_targets_q <= '0;
     end else begin
       if (done_valid) begin
@@ -112,11 +113,11 @@ module ak_snoop_engine_chk
         written_q[lbuf_entry] <= 1'b1;
       end
       if (setinv_done_valid) begin
-        setinv_pending_q <= 1'b0;
+        setinv_pending_q[setinv_done_id] <= 1'b0;
       end
       if (setinv_fire) begin
-        setinv_pending_q <= 1'b1;
-        setinv_targets_q <= setinv_req.hosts[HOSTS-1:0];
+        setinv_pending_q[setinv_req.id] <= 1'b1;
+        setinv_targets_q[setinv_req.id] <= setinv_req.hosts[HOSTS-1:0];
       end
     end
   end
@@ -135,7 +136,7 @@ module ak_snoop_engine_chk
       if (done_valid && targets_q[done.entry][host]) begin
         held_next[host] = held_next[host] - 1'b1;
       end
-      if (setinv_done_valid && setinv_targets_q[host]) begin
+      if (setinv_done_valid && setinv_targets_q[setinv_done_id][host]) begin
         held_next[host] = held_next[host] - 1'b1;
       end
       held_total = held_total + (CountWidth + 1)'(held_next[host]);
@@ -255,13 +256,18 @@ module ak_snoop_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> pending_q[done.entry])
   else $error("ak_snoop_engine: done for entry %0d, which has no snoop", done.entry);
 
-  one_set_invalidation :
-  assert property (@(posedge clk) disable iff (!rst_n) setinv_fire |-> !setinv_pending_q)
-  else $error("ak_snoop_engine: second set invalidation accepted");
+  one_set_invalidation_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setinv_fire |-> !setinv_pending_q[setinv_req.id])
+  else $error("ak_snoop_engine: second set invalidation accepted for id %0d", setinv_req.id);
 
   setinv_done_for_request :
-  assert property (@(posedge clk) disable iff (!rst_n) setinv_done_valid |-> setinv_pending_q)
-  else $error("ak_snoop_engine: set invalidation done without a request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setinv_done_valid |-> setinv_pending_q[setinv_done_id])
+  else $error("ak_snoop_engine: set invalidation %0d done without a request", setinv_done_id);
+
+  setinv_side_by_side :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(setinv_pending_q) > 1);
 
   // LANDINGS
   landing_for_request :

@@ -794,8 +794,8 @@ module ak_tracker_chk
 
   // SNOOP CAP
   // Snoops held in the engine per host, counted from the handshakes. One slot
-  // of each host's share stays free for the engine's INV_SET.
-  localparam int unsigned SnoopRequestCap = MaxSnoops / HOSTS - 1;
+  // of each host's share stays free for every INV_SET that can be live.
+  localparam int unsigned SnoopRequestCap = MaxSnoops / HOSTS - SetInvLive;
   localparam int unsigned SnoopHeldWidth = $clog2(MaxSnoops + 1);
 
   logic [TRACKERS-1:0][NumHosts-1:0]       snoop_targets_q;
@@ -848,7 +848,7 @@ module ak_tracker_chk
     snoop_slot_left_for_setinv :
     assert property (@(posedge clk) disable iff (!rst_n)
         snoop_held_q[host] <= SnoopHeldWidth'(SnoopRequestCap))
-    else $error("ak_tracker: snoops to host %0d take the slot left for INV_SET", host);
+    else $error("ak_tracker: snoops to host %0d take a slot left for INV_SET", host);
   end
 
   // MERGE PLACES

@@ -362,10 +362,10 @@ module ak_tracker_pass
   // share of the snoop slots. The tracker counts its own outstanding snoops
   // per host against the same share and presents only a snoop that fits, so
   // a host that stops answering holds up nothing but snoops that include it.
-  // One slot of each host's share is left to the engine's INV_SET, so a
-  // snoop never waits in the engine for a slot that a set invalidation holds.
-  // Snoops wait in one queue per set of targets and are taken in turn.
-  localparam int unsigned HostShare = MaxSnoops / HOSTS - 1;
+  // One slot of each host's share is left to every INV_SET that can be live,
+  // so a snoop never waits in the engine for a slot that a set invalidation
+  // holds. Snoops wait in one queue per set of targets and are taken in turn.
+  localparam int unsigned HostShare = MaxSnoops / HOSTS - SetInvLive;
   localparam int unsigned ShareWidth = $clog2(MaxSnoops + 1);
   localparam int unsigned TurnWidth = $clog2(NumSnoopQueues);
 

@@ -46,9 +46,11 @@ module tb_filter
     // SET INVALIDATION
     output logic                         setinv_req_valid,
     input  logic                         setinv_req_ready,
+    output logic [    SetInvIdWidth-1:0] setinv_req_id,
     output logic [FilterSetWidthMax-1:0] setinv_req_set,
     output logic [         NumHosts-1:0] setinv_req_hosts,
     input  logic                         setinv_done_valid,
+    input  logic [    SetInvIdWidth-1:0] setinv_done_id,
     input  logic [         NumHosts-1:0] setinv_done_timed_out,
 
     // ERROR LOG AND STATUS
@@ -114,8 +116,10 @@ module tb_filter
   // SET INVALIDATION
   assign setinv.req_ready      = setinv_req_ready;
   assign setinv.done_valid     = setinv_done_valid;
+  assign setinv.done_id        = setinv_done_id;
   assign setinv.done_timed_out = setinv_done_timed_out;
   assign setinv_req_valid      = setinv.req_valid;
+  assign setinv_req_id         = setinv.req.id;
   assign setinv_req_set        = setinv.req.set;
   assign setinv_req_hosts      = setinv.req.hosts;
 

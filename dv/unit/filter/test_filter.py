@@ -22,6 +22,8 @@ WAY_W = 4
 SRC_INTERNAL_CODE = 3
 ALL_WAYS = (1 << WAYS) - 1
 POLL_PORT = 1
+LOCK_ENTRIES = 4  # sets locked, each with its INV_SET out, at once
+SIDE_BY_SIDE_DONE = 300  # cycles from an INV_SET to its done
 
 
 def bits_of(bits, width, index):
@@ -108,8 +110,10 @@ class FilterBench:
         self.setinv_log = []
         self.setinv_ready_prob = 1.0
         self.setinv_delay = (5, 40)
-        self.setinv_pending = None
+        self.setinv_pending = {}    # id -> (set, cycle of its done)
         self.setinv_hold = False
+        self.setinv_most_out = 0
+        self.setinv_done_log = []   # (cycle, set) of the dones given
         self.elog_ready_prob = 1.0
         self.poll_sets = Counter()
         self.query_cycles = Counter()
@@ -131,7 +135,7 @@ class FilterBench:
         dut.rst_n.value = 0
         for name in ("pass_valid", "pass_entry", "pass_source", "pass_op", "pass_line",
                      "pass_shared", "busy_ways", "setinv_req_ready", "setinv_done_valid",
-                     "setinv_done_timed_out", "elog_ready"):
+                     "setinv_done_id", "setinv_done_timed_out", "elog_ready"):
             getattr(dut, name).value = 0
             self.drive[name] = 0
         self.set_masks()
@@ -352,20 +356,27 @@ class FilterBench:
     def drive_setinv(self):
         dut = self.dut
         done = 0
-        if self.setinv_pending is not None and not self.setinv_hold:
-            set_index, due = self.setinv_pending
-            if self.cycle >= due:
-                done = 1
-                self.setinv_pending = None
-                self.model.set_invalidated(set_index)
+        done_id = 0
+        due_ids = [ident for ident, (_, due) in self.setinv_pending.items() if self.cycle >= due]
+        if due_ids and not self.setinv_hold:
+            # The engine finishes one set invalidation a cycle
+            done_id = min(due_ids, key=lambda ident: self.setinv_pending[ident][1])
+            set_index, _ = self.setinv_pending.pop(done_id)
+            self.setinv_done_log.append((self.cycle, set_index))
+            done = 1
+            self.model.set_invalidated(set_index)
         self.set_vector("setinv_done_valid", done)
+        self.set_vector("setinv_done_id", done_id)
         ready = int(random.random() < self.setinv_ready_prob)
         self.set_vector("setinv_req_ready", ready)
         if ready and int(dut.setinv_req_valid.value):
             set_index = int(dut.setinv_req_set.value)
             hosts = int(dut.setinv_req_hosts.value)
-            assert self.setinv_pending is None and not done, \
-                f"cycle {self.cycle}: second INV_SET while one is out"
+            ident = int(dut.setinv_req_id.value)
+            assert ident not in self.setinv_pending and not (done and done_id == ident), \
+                f"cycle {self.cycle}: INV_SET with id {ident}, which is still out"
+            assert all(pending_set != set_index for pending_set, _ in self.setinv_pending.values()), \
+                f"cycle {self.cycle}: second INV_SET for set {set_index}"
             assert hosts == (1 << self.hosts) - 1, f"INV_SET to hosts {hosts:#x}"
             assert set_index < self.sets
             assert self.busy_mask(set_index) == 0, \
@@ -376,7 +387,8 @@ class FilterBench:
             assert self.model.lock[set_index] == self.model.LOCKED, \
                 f"INV_SET for set {set_index} in state {self.model.lock[set_index]}"
             self.setinv_log.append((self.cycle, set_index))
-            self.setinv_pending = (set_index, self.cycle + random.randint(*self.setinv_delay))
+            self.setinv_pending[ident] = (set_index, self.cycle + random.randint(*self.setinv_delay))
+            self.setinv_most_out = max(self.setinv_most_out, len(self.setinv_pending))
 
     def drive_elog(self):
         dut = self.dut
@@ -422,7 +434,7 @@ class FilterBench:
         return text
 
     async def drain(self, limit=20000):
-        await self.wait_for(lambda: self.quiet() and self.setinv_pending is None
+        await self.wait_for(lambda: self.quiet() and not self.setinv_pending
                             and (self.agent is None or self.agent.idle()), limit,
                             "passes or set invalidations still pending")
         await self.cycles(8)
@@ -924,7 +936,7 @@ async def invalidation_sequence(bench, set_index):
     seen = await bench.run_line(SRC_HOST0, OP_RD_SHARED, granted)
     assert seen.status == PASS_LOCKED
     bench.setinv_hold = False
-    await bench.wait_for(lambda: bench.setinv_pending is None, 200, "done not given")
+    await bench.wait_for(lambda: not bench.setinv_pending, 200, "done not given")
     await bench.cycles(6)
     seen = await bench.run_line(SRC_INTERNAL, OP_INT_PROBE, granted)
     assert (seen.status, seen.held) == (PASS_DONE, 0), f"set not emptied: {seen}"
@@ -1007,7 +1019,7 @@ async def test_lock_table_full(dut):
 
     bench.busy_fixed[sets[1]] = 0
     await bench.wait_for(lambda: bench.setinv_log, 200, "first INV_SET missing")
-    await bench.wait_for(lambda: bench.setinv_pending is None, 200, "done not given")
+    await bench.wait_for(lambda: not bench.setinv_pending, 200, "done not given")
     await bench.cycles(6)
     for _ in range(10):
         seen = await bench.run_line(SRC_HOST1, OP_RD, geometry.line_of(0x901, sets[4]))
@@ -1018,8 +1030,51 @@ async def test_lock_table_full(dut):
     assert bench.report_count[sets[4]] == 1
     for set_index in sets:
         bench.busy_fixed[set_index] = 0
-    await bench.wait_for(lambda: len(bench.setinv_log) == 5 and bench.setinv_pending is None,
+    await bench.wait_for(lambda: len(bench.setinv_log) == 5 and not bench.setinv_pending,
                          2000, "set invalidations did not all run")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_set_invalidations_side_by_side(dut):
+    """Four locked sets have their INV_SETs out at once, and a fifth
+    uncorrectable set locks only when one of them is done."""
+    bench = FilterBench(dut)
+    await bench.start()
+    bench.setinv_delay = (SIDE_BY_SIDE_DONE, SIDE_BY_SIDE_DONE)
+    geometry = bench.geometry
+    sets = [(index * 5 + 2) % bench.sets for index in range(LOCK_ENTRIES + 1)]
+    for set_index in sets:
+        await bench.run_line(SRC_HOST0, OP_RD_SHARED, geometry.line_of(0x980, set_index))
+        bench.inject(set_index, 3, 0)
+        bench.inject(set_index, 3, 2)
+    for set_index in sets[:LOCK_ENTRIES]:
+        seen = await bench.run_line(SRC_HOST1, OP_RD, geometry.line_of(0x981, set_index))
+        assert seen.status == PASS_SET_ERR, f"set {set_index}: {seen}"
+    await bench.wait_for(lambda: len(bench.setinv_log) == LOCK_ENTRIES, 200,
+                         f"{LOCK_ENTRIES} INV_SETs not sent")
+    assert not bench.setinv_done_log, "a done came back before the INV_SETs were all out"
+    assert bench.setinv_most_out == LOCK_ENTRIES, \
+        f"at most {bench.setinv_most_out} INV_SETs out at once, expected {LOCK_ENTRIES}"
+    assert sorted(set_index for _, set_index in bench.setinv_log) == sorted(sets[:LOCK_ENTRIES])
+
+    # The fifth set waits for a free lock entry
+    seen = await bench.run_line(SRC_HOST1, OP_RD, geometry.line_of(0x981, sets[-1]))
+    assert seen.status == PASS_SET_ERR, f"fifth set: {seen}"
+    assert bench.report_count[sets[-1]] == 0, "fifth set logged while the table is full"
+    await bench.wait_for(lambda: bench.setinv_done_log, 2 * SIDE_BY_SIDE_DONE, "no done given")
+    first_done = bench.setinv_done_log[0][0]
+    for _ in range(20):
+        seen = await bench.run_line(SRC_HOST1, OP_RD, geometry.line_of(0x981, sets[-1]))
+        if seen.status == PASS_LOCKED:
+            break
+        assert seen.status == PASS_SET_ERR, f"fifth set: {seen}"
+        await bench.cycles(4)
+    assert seen.status == PASS_LOCKED, "fifth set never locked"
+    await bench.wait_for(lambda: len(bench.setinv_log) == LOCK_ENTRIES + 1, 200,
+                         "INV_SET of the fifth set not sent")
+    assert bench.setinv_log[-1] == (bench.setinv_log[-1][0], sets[-1])
+    assert bench.setinv_log[-1][0] > first_done, "fifth INV_SET sent before a lock entry was free"
     await bench.finish()
 
 

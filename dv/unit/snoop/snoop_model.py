@@ -11,6 +11,7 @@ ELOG_SNOOP_TIMEOUT = 12
 ELOG_SNOOP_LATE = 13
 
 MAX_SNOOPS = 64
+SET_INV_LIVE = 4  # set invalidations in flight, each with its own id
 REQUEST_QUEUE_DEPTH = 4  # requests that may wait per set of target hosts
 # A request with room and nothing waiting ahead may still lose a turn to each
 # other set of targets and to a set invalidation.
@@ -125,6 +126,7 @@ class SnoopRequest:
 
 @dataclass
 class SetInvalidation:
+    ident: int
     set_index: int
     hosts: int
     accept_cycle: int
@@ -161,7 +163,7 @@ class SnoopModel:
         self.quarantine = 16
         self.contained = [False] * hosts
         self.requests = {}
-        self.setinv = None
+        self.setinvs = {}   # id -> SetInvalidation
         self.tags = [HostTags() for _ in range(hosts)]
         self.expected_logs = []
         self.timeouts_logged = 0
@@ -181,8 +183,9 @@ class SnoopModel:
         for request in self.requests.values():
             if host in request.targets:
                 yield request.targets[host]
-        if self.setinv is not None and host in self.setinv.targets:
-            yield self.setinv.targets[host]
+        for setinv in self.setinvs.values():
+            if host in setinv.targets:
+                yield setinv.targets[host]
 
     def held(self, host):
         return sum(1 for _ in self.targets_of_host(host))
@@ -247,17 +250,20 @@ class SnoopModel:
                 request.targets[host] = Target(request, host, INV, addr)
         self.requests[entry] = request
 
-    def accept_setinv(self, cycle, set_index, hosts):
-        if self.setinv is not None:
-            raise ModelError("second set invalidation accepted")
+    def free_setinv_ids(self):
+        return [ident for ident in range(SET_INV_LIVE) if ident not in self.setinvs]
+
+    def accept_setinv(self, cycle, ident, set_index, hosts):
+        if ident in self.setinvs:
+            raise ModelError(f"second set invalidation accepted with id {ident}")
         for host in range(self.hosts):
             if hosts >> host & 1 and self.surely_full(host):
                 raise ModelError(f"set invalidation accepted without room at host {host}")
-        setinv = SetInvalidation(set_index & self.set_mask, hosts, cycle)
+        setinv = SetInvalidation(ident, set_index & self.set_mask, hosts, cycle)
         for host in range(self.hosts):
             if hosts >> host & 1:
                 setinv.targets[host] = Target(setinv, host, INV_SET, set_address(setinv.set_index))
-        self.setinv = setinv
+        self.setinvs[ident] = setinv
 
     # EGRESS
     def issued(self, cycle, host, opcode, tag, addr):
@@ -452,19 +458,19 @@ class SnoopModel:
         del self.requests[entry]
         return request
 
-    def setinv_done(self, cycle, timed_out_mask):
-        if self.setinv is None:
-            raise ModelError("set invalidation done without a request")
-        self.resolve_on_done(cycle, self.setinv.targets, "set invalidation")
+    def setinv_done(self, cycle, ident, timed_out_mask):
+        setinv = self.setinvs.get(ident)
+        if setinv is None:
+            raise ModelError(f"set invalidation done with id {ident}, which has no request")
+        self.resolve_on_done(cycle, setinv.targets, f"set invalidation {ident}")
         expected = 0
-        for host, target in self.setinv.targets.items():
+        for host, target in setinv.targets.items():
             if target.state != "answered":
                 expected |= 1 << host
         if timed_out_mask != expected:
-            raise ModelError(f"set invalidation done with timed-out hosts {timed_out_mask:#x}, "
+            raise ModelError(f"set invalidation {ident} done with timed-out hosts {timed_out_mask:#x}, "
                              f"expected {expected:#x}")
-        setinv = self.setinv
-        self.setinv = None
+        del self.setinvs[ident]
         return setinv
 
     # WRITEBACK CHECK

@@ -43,9 +43,11 @@ module tb_snoop
     // SET INVALIDATION
     input  logic                         setinv_valid,
     output logic                         setinv_ready,
+    input  logic [    SetInvIdWidth-1:0] setinv_id,
     input  logic [FilterSetWidthMax-1:0] setinv_set,
     input  logic [         NumHosts-1:0] setinv_hosts,
     output logic                         setinv_done_valid,
+    output logic [    SetInvIdWidth-1:0] setinv_done_id,
     output logic [         NumHosts-1:0] setinv_done_timed_out,
 
     // HOST 0
@@ -164,8 +166,9 @@ module tb_snoop
   // FILTER SIDE
   assign setinv.req_valid = setinv_valid;
   assign setinv_ready = setinv.req_ready;
-  assign setinv.req = '{set: setinv_set, hosts: setinv_hosts};
+  assign setinv.req = '{id: setinv_id, set: setinv_set, hosts: setinv_hosts};
   assign setinv_done_valid = setinv.done_valid;
+  assign setinv_done_id = setinv.done_id;
   assign setinv_done_timed_out = setinv.done_timed_out;
 
   // HOSTS

@@ -6,14 +6,15 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from snoop_model import (ELOG_SNOOP_TIMEOUT, INV, INV_SET, REQUEST_QUEUE_DEPTH, RSP_I,
-                         RSP_I_DIRTY, TIMEOUT_LATENESS, ModelError, SnoopModel, Window,
-                         host_address)
+                         RSP_I_DIRTY, SET_INV_LIVE, TIMEOUT_LATENESS, ModelError, SnoopModel,
+                         Window, host_address)
 
 ENTRIES = 256
 LINE_BITS = 34
 LINE_DATA_BITS = 512
 STAMP_BITS = 25
 MAX_CYCLES_DRAIN = 20000
+SIDE_BY_SIDE_MARGIN = 32  # issue and egress of four INV_SETs
 
 
 class Knobs:
@@ -112,6 +113,7 @@ class SnoopBench:
         self.counts = {"sent": 0, "sent_events": 0, "timeout_events": 0, "lost": 0,
                        "done": 0, "setinv_done": 0, "landed": 0, "probes": 0, "refused": 0}
         self.timeout_event_cycles = []
+        self.setinv_spans = []      # (id, accept cycle, done cycle) of finished set invalidations
         self.sent_cycles = {}
         self.trace = bool(os.environ.get("SNOOP_TRACE"))
 
@@ -207,7 +209,7 @@ class SnoopBench:
         dut = self.dut
         for name in ("req_valid", "req_entry", "req_hosts", "req_excl", "req_land", "req_line",
                      "land_ready", "wb_check_valid", "wb_check_host", "wb_check_line",
-                     "setinv_valid", "setinv_set", "setinv_hosts", "lbuf_ready", "elog_ready"):
+                     "setinv_valid", "setinv_id", "setinv_set", "setinv_hosts", "lbuf_ready", "elog_ready"):
             getattr(dut, name).value = 0
         for host in range(2):
             for name in ("bisnp{}_ready", "bisnp{}_sent", "birsp{}_valid", "birsp{}_tag",
@@ -337,15 +339,24 @@ class SnoopBench:
             dut.req_line.value = offer.line
 
         # filter set invalidations
-        if self.setinv_offer is None and self.model.setinv is None:
+        free_ids = self.model.free_setinv_ids()
+        if self.setinv_offer is None and free_ids:
+            live_sets = {setinv.set_index for setinv in self.model.setinvs.values()}
+            offer = None
             if self.scripted_setinv:
-                self.setinv_offer = self.scripted_setinv.pop(0)
+                offer = self.scripted_setinv[0]
             elif self.generate and random.random() < knobs.setinv_prob:
-                self.setinv_offer = (random.randrange(self.filter_sets), (1 << self.hosts) - 1)
+                offer = (random.randrange(self.filter_sets), (1 << self.hosts) - 1)
+            # The filter locks a set once, so a set has one invalidation live
+            if offer is not None and (offer[0] & (self.filter_sets - 1)) not in live_sets:
+                if self.scripted_setinv:
+                    self.scripted_setinv.pop(0)
+                self.setinv_offer = (random.choice(free_ids), *offer)
         dut.setinv_valid.value = int(self.setinv_offer is not None)
         if self.setinv_offer is not None:
-            dut.setinv_set.value = self.setinv_offer[0]
-            dut.setinv_hosts.value = self.setinv_offer[1]
+            dut.setinv_id.value = self.setinv_offer[0]
+            dut.setinv_set.value = self.setinv_offer[1]
+            dut.setinv_hosts.value = self.setinv_offer[2]
 
         # egress of each host
         for host in range(self.hosts):
@@ -406,9 +417,8 @@ class SnoopBench:
             candidates += [held.line for held in self.model.tags[host].quarantined.values()
                            if held.kind == INV]
             candidates += self.lines[:8]
-            if self.model.setinv is not None:
-                candidates.append(self.model.setinv.set_index
-                                  | (random.randrange(1 << 10) * self.filter_sets))
+            for setinv in self.model.setinvs.values():
+                candidates.append(setinv.set_index | (random.randrange(1 << 10) * self.filter_sets))
             for held in self.model.tags[host].quarantined.values():
                 if held.kind == INV_SET:
                     candidates.append(held.line | (random.randrange(1 << 10) * self.filter_sets))
@@ -483,7 +493,11 @@ class SnoopBench:
                          int(dut.done_poison.value), int(dut.done_timed_out.value))
         if int(dut.setinv_done_valid.value):
             self.counts["setinv_done"] += 1
-            self.guarded(model.setinv_done, now, int(dut.setinv_done_timed_out.value))
+            ident = int(dut.setinv_done_id.value)
+            setinv = model.setinvs.get(ident)
+            if setinv is not None:
+                self.setinv_spans.append((ident, setinv.accept_cycle, now))
+            self.guarded(model.setinv_done, now, ident, int(dut.setinv_done_timed_out.value))
 
         # dirty landings
         landing = int(dut.land_valid.value)
@@ -582,7 +596,7 @@ class SnoopBench:
 
     def outstanding(self):
         model = self.model
-        return (model.requests or model.setinv is not None or self.offer is not None
+        return (model.requests or model.setinvs or self.offer is not None
                 or self.scripted or self.setinv_offer is not None or self.scripted_setinv
                 or self.taken_responses or any(self.ingress) or any(self.host_sent)
                 or self.arrived_last
@@ -957,6 +971,39 @@ async def test_set_invalidation(dut):
     await bench.cycles(3000)
     await bench.drain()
     bench.check(bench.counts["setinv_done"] >= 10, f"only {bench.counts['setinv_done']} done")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_set_invalidations_side_by_side(dut):
+    """Four INV_SETs to different sets while the last host never answers:
+    all four are live at once and each finishes one timeout after its
+    acceptance, so the silent host's timeout is waited out once."""
+    bench = SnoopBench(dut)
+    timeout = 200
+    await bench.start(timeout=timeout, quarantine=8)
+    model = bench.model
+    silent = bench.hosts - 1
+    bench.plan_override = lambda target: [] if target.host == silent else None
+    sets = [(0x0C1 + 0x25 * index) & (bench.filter_sets - 1) for index in range(SET_INV_LIVE)]
+    for set_index in sets:
+        bench.script_setinv(set_index)
+    await bench.wait_for(lambda: len(model.setinvs) == SET_INV_LIVE, 50,
+                         f"{SET_INV_LIVE} set invalidations to be live")
+    await bench.wait_for(lambda: bench.counts["setinv_done"] == SET_INV_LIVE,
+                         2 * (timeout + TIMEOUT_LATENESS), "the set invalidations to time out")
+    first = min(accept for _, accept, _ in bench.setinv_spans)
+    last = max(done for _, _, done in bench.setinv_spans)
+    limit = timeout + TIMEOUT_LATENESS + SIDE_BY_SIDE_MARGIN
+    bench.check(len(bench.setinv_spans) == SET_INV_LIVE,
+                f"{len(bench.setinv_spans)} set invalidations finished, expected {SET_INV_LIVE}")
+    bench.check(last - first <= limit, f"set invalidations took {last - first} cycles from the "
+                f"first acceptance to the last done, limit {limit}")
+    held = [item for item in model.tags[silent].quarantined.values() if item.kind == INV_SET]
+    bench.check(len(held) == SET_INV_LIVE, f"{len(held)} INV_SET tags quarantined, "
+                f"expected {SET_INV_LIVE}")
+    bench.plan_override = None
+    await bench.drain()
     bench.finish()
 
 
