@@ -645,9 +645,10 @@ side by side and a silent host's timeout is waited out once for all of them.
 A host therefore has up to four ``INV_SET`` outstanding. A double-bit error
 in a further set while four are locked refuses the pass without locking the
 set or logging it, and a retry locks the set once one of the four has been
-unlocked. A request that meets a set under invalidation is answered within
-the response bound while at most eight sets are locked or waiting for a lock,
-because it then waits for at most one set invalidation ahead of its own.
+unlocked. A request that meets an uncorrectable set is answered within the
+response bound while at most eight such sets wait at once (four locked and
+four more waiting for a lock entry), because it then waits for at most one
+set invalidation ahead of its own.
 
 A timed-out ``INV_SET`` poisons nothing, because the block cannot tell which
 lines of the set the host held. The host is dropped from every way of the
