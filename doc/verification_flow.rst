@@ -174,10 +174,14 @@ a ``LEFT`` line, and ``make test`` still runs them. They are of four kinds:
   (``test_s3_flip_while_read_waits_for_fill``, no flip to device),
   ``test_gap_coherence`` in both builds (the table line never leaves the
   bias cache, so the test cannot reach its check), ``test_gap_lane_rate`` in
-  both builds (0.13 and 0.22 a cycle, a rate test at 64 trackers) and
+  both builds (0.13 and 0.22 a cycle, a rate test at 64 trackers). Whether
+  the testbench or the design is wrong at those sizes is not known yet.
   ``test_gap_isolation[2h]`` (``test_silent_host_leaves_other_snoops``, an
-  atomic of host 1 not answered within 2,622 cycles). Whether the testbench
-  or the design is wrong at those sizes is not known yet.
+  atomic of host 1 not answered within 2,622 cycles) failed the same way,
+  because the test sent more requests than 64 trackers hold beside the
+  reserves. It is now sized from the tracker and passes at both sizes on the
+  main simulator, and stays out of the coverage run until it has been run on
+  Verilator.
 - The full-size unit jobs ``test_tracker[tracker-256]`` and
   ``test_filter[filter-4096]``, whose lines and branches are those of their
   reduced jobs.
