@@ -383,6 +383,60 @@ The bias cache path into the pass registers missed by at most 71.2 ps in that ro
 figures).
 In the second 1H round the unbuffered reset net missed by 154.8 ps into the coherence queue heads.
 
+Snoop engine and filter on their own
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the engine was given one set invalidation context per lock entry of the filter, we
+synthesized the two units on their own with the script of ``make synth`` (``tools/synth.py``),
+with the same constraints, libraries, macros and effort and four threads. The design list held
+the package, the common and interface lists and the lists of the filter and the engine. The engine
+ran as top ``ak_snoop_engine`` with ``HOSTS`` at 2 and 1 and ``FILTER_SETS=4096``, as the 2H and
+1H tops set them. The filter ran as top ``ak_snoop_filter`` with ``FILTER_SETS=4096`` and
+``TRACKERS=256``, and gave the same figures for one host and for two. The before columns hold
+the RTL with one set invalidation at a time, and the after columns the RTL with four. Every run
+had the clock in reach.
+
+=====================  =========  ========  =========  ========
+Engine                 2H before  2H after  1H before  1H after
+=====================  =========  ========  =========  ========
+Cells                  125,811    126,256   92,660     92,910
+Registers              27,448     27,507    20,758     20,783
+Area (um2)             17,577     17,628    12,908     12,923
+Worst slack (ps)       -180.3     -111.8    -19.5      +14.6
+Total negative (ps)    -7,128     -3,379    -38        0
+Failing endpoints      64         64        3          0
+Failing groups         1          1         1          0
+Estimated slack (ps)   +43        +44       +46        +31
+=====================  =========  ========  =========  ========
+
+=====================  ========  ========
+Filter                 Before    After
+=====================  ========  ========
+Cells                  34,101    34,065
+Registers              3,586     3,586
+Area (um2)             92,501    92,500
+Macro area (um2)       88,060    88,060
+Worst slack (ps)       -34.3     +119.9
+Total negative (ps)    -93       0
+Failing endpoints      3         0
+Failing groups         1         0
+Estimated slack (ps)   +16       +106
+=====================  ========  ========
+
+The engine's one failing group is the issue stage register (``g_host.u_issue.stage_host_line_q``)
+in both RTL versions. It is reached from the set invalidation and snoop request ports after their
+750 ps input delay, and in the second full 2H round it failed from the filter's lock state. The
+filter's failing group before the change (``u_issue.after_last_q``, from the issue queues) lies
+outside the lock table. No slack got worse and no failing group was added, so the RTL was left as
+it is.
+
+A copy of the synthesis script with two more path reports gave the same netlists and the paths
+from and to the engine's context registers. In 2H the worst path into them now meets the clock
+by 601.4 ps (888.8 ps before) and the worst path from them by 611.9 ps (484.9 ps before). In 1H
+they meet by 487.1 ps (813.0 ps before) and 722.8 ps (642.5 ps before). The compare of the
+resolved slot against every context thus costs about 300 ps of margin into the contexts. In the
+filter the done by id reaches the lock states with 1,348.6 ps to spare.
+
 Repeatable figures
 ------------------
 
