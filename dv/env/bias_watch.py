@@ -8,6 +8,7 @@ from model import spec
 from model.bias import PAGES_PER_TABLE_LINE, lines_of_page, page_of_line
 
 from .memory_agent import STRB_ALL, one_byte
+from .signals import value_of
 
 # Table placed above every window of the environment
 TABLE_BASE_MB = 0x100
@@ -16,6 +17,8 @@ CLEAR_POLL_CYCLES = 32
 # The clear writes one line per channel and cycle at best, so four times the
 # line count leaves room for a clear at an eighth of that rate.
 CLEAR_CYCLES_PER_LINE = 4
+# Idle flag of the bias unit's flip sequencer, below the top of both builds
+FLIP_IDLE_PATH = ("u_core", "u_bias", "seq_idle")
 
 
 @dataclass
@@ -301,6 +304,36 @@ class BiasWatch:
     def table_byte(self, page):
         data, _ = self.env.store.read(self.bias.table_line(page))
         return (data >> (8 * (page % PAGES_PER_TABLE_LINE))) & 0xFF
+
+
+def find_flip_idle(dut):
+    handle = dut
+    try:
+        for name in FLIP_IDLE_PATH:
+            handle = getattr(handle, name)
+        return handle
+    except AttributeError:
+        return None
+
+
+async def wait_flip_idle(env):
+    """Wait for a flip that runs after the last response to finish. Its
+    probes and recalls take internal tracker entries, whose pool shrinks
+    with the tracker, so a flip runs longer at the reduced size and no fixed
+    wait suits both sizes. The wait is only a point to check from; every
+    result is still checked against the model."""
+    handle = find_flip_idle(env.dut)
+    if handle is None:
+        env.error(f"flip sequencer flag {'.'.join(FLIP_IDLE_PATH)} not found, a running flip cannot be awaited")
+        return False
+    # A flip whose recalls time out ends after two snoop timeouts at most
+    limit = 2 * env.model.snoop_timeout + 4096
+    for _ in range(limit):
+        if value_of(handle) == 1:
+            return True
+        await RisingEdge(env.dut.clk)
+    env.error(f"a flip still ran {limit} cycles after the last response")
+    return False
 
 
 async def wait_answered(env, requests, limit=20_000):

@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from env import traffic
 from env.env import HOST_WINDOW_BASE, HOST_WINDOW_DPA, PRIVATE_WINDOW_MB
-from env.bias_watch import BiasWatch, held_lines_of_page, snoops_of_page, wait_answered
+from env.bias_watch import BiasWatch, held_lines_of_page, snoops_of_page, wait_answered, wait_flip_idle
 from env.uvm_env import DcohBaseTest, ModelOnlyTest
 from model import spec
 from model.bias import DETECTOR_PAGES, FILL_BUFFERS, PAGES_PER_TABLE_LINE, BiasModel, page_of_line
@@ -139,6 +139,7 @@ async def set_up(env, threshold=None, window=None, clear=False):
 async def settle(env):
     """Every response is in and any flip that follows them has run."""
     await env.wait_quiet()
+    await wait_flip_idle(env)
     await ClockCycles(env.dut.clk, SETTLE_CYCLES)
     await env.wait_quiet()
 
