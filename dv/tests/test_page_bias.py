@@ -810,6 +810,11 @@ class test_s5_waiters_stay_ahead(BiasTest):
         watch = await set_up(env)
         page = Page(env, S5_PAGE, shared=env.two_hosts)
         await make_device(env, watch, page)
+        # The waiters count towards a flip back to device bias, which follows
+        # only if some of them are allocated after the lock has gone. With
+        # fewer tracker entries they are, so the detector is turned off to
+        # keep the number of flips the same at every size.
+        await watch.configure(threshold=0)
         writer = 1 if env.two_hosts else 0
         reader = page.read_exclusive(0, 0)
         waiters = [page.atomic(0, 1 + index % S5_LINES, operand=index + 1) for index in range(S5_WAITERS)]
