@@ -32,12 +32,14 @@ HELD_OFFSETS = (0, 1)
 DIRTY_VALUE = 0x0BAD_F00D_0000_0011
 REPAIR_LIMIT = 4_000
 
-# Eviction traffic: one read to each of this many table lines other than the
-# poisoned one, twice the bias cache's 1,024 lines
+# Eviction traffic: one RD_S to each of this many table lines other than the
+# poisoned one, twice the bias cache's 1,024 lines. Only an RD_S or RD_E that
+# misses the bias cache is sure to read its table line.
 EVICT_TABLE_LINES = 2_048
 EVICT_FIRST_DPA_PAGE = 0x10000  # DPA 256 MB, far from every line in use
 EVICT_WINDOW_MB = 512
-EVICT_OUTSTANDING = 256
+# Reads sent before their lines are evicted again, one line per filter set
+EVICT_BATCH = 64
 
 # Lines of the shared window for the writeback tests
 ROGUE_INDEX = 0x7100
@@ -235,10 +237,23 @@ class test_poisoned_table_line_written_back(DcohBaseTest):
         else:
             await env.set_window(0, HOST_WINDOW_BASE[0], dpa_base_mb + EVICT_WINDOW_MB, HOST_WINDOW_DPA[0])
             offset = EVICT_FIRST_DPA_PAGE << 6
-        for page in pages:
-            index = ((page - EVICT_FIRST_DPA_PAGE) << 6) + offset
-            await env.wait_outstanding_below(host, EVICT_OUTSTANDING)
-            env.send(traffic.read(env, host, index))
+        agent = env.host[host]
+        batch = []
+        for number, page in enumerate(pages):
+            # The line within the page picks the filter set, so that a batch
+            # takes one way of each of its sets and no line is recalled
+            index = ((page - EVICT_FIRST_DPA_PAGE) << 6) + number % EVICT_BATCH + offset
+            request = agent.read_shared(env.host_address(host, index))
+            if request is None:
+                env.error(f"h{host} could not send RD_S to window line {index:#x}")
+                env.check()
+            batch.append(request)
+            if len(batch) == EVICT_BATCH or number == len(pages) - 1:
+                await wait_answered(env, batch)
+                for request in batch:
+                    if agent.evict(agent.dpa_line(request.addr)) is None:
+                        env.error(f"h{host} could not evict the line of {request.describe()}")
+                batch = []
         await env.wait_quiet()
         await env.set_window(host, HOST_WINDOW_BASE[host], PRIVATE_WINDOW_MB, HOST_WINDOW_DPA[host])
         env.log.info("eviction traffic read %d table lines from %#x", len(pages), first)
