@@ -50,6 +50,16 @@ class BiasModel:
     pages that flip to device bias afterwards). Such a line is written back
     to the table as host bias, with every byte zero but those of pages that
     flipped while the write back waited.
+
+    The hot-page count is kept twice. The exact count takes the atomics
+    allocated on host-biased pages. The bound also takes those that the unit
+    may have counted without the model knowing: atomics on a device-biased
+    page, which count when its table line misses the cache or the page is
+    locked for a flip to host, and atomics allocated while a flip to device
+    runs, which start a new count because the flip took the old one when it
+    started. The model sees a flip only at its table write, so the bound
+    keeps every atomic after the first that could have started it. A flip
+    to device is allowed once the bound has reached the threshold.
     """
 
     def __init__(self, memory):
@@ -65,7 +75,8 @@ class BiasModel:
         self.repaired = []  # (cycle, table line, strobe) of each write-back seen
         self.flipped_since_failure = {}  # table line read back poisoned -> pages flipped since
         self.counts = {}  # page -> HotCount
-        self.device_counts = {}  # page -> HotCount of a device-biased page
+        self.recent = {}  # page -> allocation cycles of atomics the unit may have counted
+        self.may_ask = {}  # page -> cycle the bound first reached the threshold
         self.uncounted = {}  # page -> atomics left out while the detector was full
         self.asked = {}  # page -> cycle its count reached the threshold
         self.readers = {}  # page -> cacheable reads allocated and not yet answered
@@ -177,7 +188,6 @@ class BiasModel:
         page = self.page_of_table_byte(line, offset)
         return (
             page in self.flipped_since_failure.get(line, ())
-            or page in self.asked
             or self._may_count(page)
             or page in self.expected_host_flips
         )
@@ -229,16 +239,18 @@ class BiasModel:
         if not self.in_table(page):
             return False
         if self.is_device(page):
-            # Counted only when its table line misses the cache, which the
-            # model cannot tell, so a flip that writes 1 again may follow
-            self._count(self.device_counts, page, cycle)
+            self._bound(page, cycle)
             return False
         entry = self.counts.get(page)
         if entry is None:
-            young = [other for other in self.counts.values() if cycle - other.first < self.window]
+            young = [other for other, count in self.counts.items() if cycle - count.first < self.window]
             if len(young) >= DETECTOR_PAGES:
                 self.uncounted[page] = self.uncounted.get(page, 0) + 1
+                # A page whose flip may have started has left the unit's detector
+                if len([other for other in young if other not in self.may_ask]) < DETECTOR_PAGES:
+                    self._bound(page, cycle)
                 return False
+        self._bound(page, cycle)
         restarted = self._count(self.counts, page, cycle)
         if restarted:
             self.asked.pop(page, None)
@@ -257,6 +269,16 @@ class BiasModel:
             return True
         entry.count += 1
         return False
+
+    def _bound(self, page, cycle):
+        """Note an atomic the unit may have counted. A count ends a window
+        after its first atomic, so no count exceeds the atomics allocated
+        within one window."""
+        recent = [first for first in self.recent.get(page, []) if cycle - first < self.window]
+        recent.append(cycle)
+        self.recent[page] = recent
+        if self.threshold and len(recent) >= self.threshold:
+            self.may_ask.setdefault(page, cycle)
 
     def count_of(self, page):
         entry = self.counts.get(page)
@@ -312,7 +334,7 @@ class BiasModel:
             self.page_of_table_byte(line, offset) for offset in range(PAGES_PER_TABLE_LINE)
         ]
         for page in candidates:
-            if self.table_byte(page) == 1 and (page in self.asked or self._may_count(page)):
+            if self.table_byte(page) == 1 and self._may_count(page):
                 return Flip(page, True, -1), None
             if self.table_byte(page) == 0 and (
                 page in self.expected_host_flips
@@ -322,8 +344,7 @@ class BiasModel:
         return None, f"table write of line {line:#x} changed no byte and no flip of its pages was due"
 
     def _may_count(self, page):
-        entry = self.device_counts.get(page)
-        return bool(self.threshold) and entry is not None and entry.count >= self.threshold
+        return page in self.asked or page in self.may_ask
 
     def _reader_waits(self, page):
         return any(req.response_cycle < 0 for req in self.readers.get(page, []))
@@ -334,10 +355,11 @@ class BiasModel:
         if not self.in_table(page):
             return f"flip of page {page:#x}, which lies past the table"
         if flip.to_device:
-            if page not in self.asked and not self._may_count(page):
+            if not self._may_count(page):
                 return (
                     f"flip of page {page:#x} to device bias after {self.count_of(page)} atomics "
-                    f"within the window, threshold {self.threshold}, with "
+                    f"within the window, at most {len(self.recent.get(page, []))} with those the unit "
+                    f"may have counted, threshold {self.threshold}, with "
                     f"{self.uncounted.get(page, 0)} more left out while {DETECTOR_PAGES} pages held young counts"
                 )
             return None
@@ -356,8 +378,15 @@ class BiasModel:
             line = self.table_line(page)
             if line in self.unreadable:
                 self.flipped_since_failure.setdefault(line, set()).add(page)
+            # The flip started at the earliest after the first atomic that
+            # could have asked for it, and later atomics count anew
+            starts = [ask for ask in (self.asked.get(page), self.may_ask.get(page)) if ask is not None]
+            start = min(starts) if starts else cycle
+            later = [first for first in self.recent.pop(page, []) if first > start]
+            self.may_ask.pop(page, None)
+            for first in later:
+                self._bound(page, first)
             self.counts.pop(page, None)
-            self.device_counts.pop(page, None)
             self.asked.pop(page, None)
             self.uncounted.pop(page, None)
             self._write_byte(page, DEVICE_BIAS)
@@ -378,7 +407,8 @@ class BiasModel:
         self.window = WINDOW_RESET
         self.device.clear()
         self.counts.clear()
-        self.device_counts.clear()
+        self.recent.clear()
+        self.may_ask.clear()
         self.uncounted.clear()
         self.asked.clear()
         self.readers.clear()

@@ -241,6 +241,27 @@ def check_model_rules():
     fresh.count_atomic(0x99, 10 + WINDOW)
     expect(fresh.count_of(0x99) == 1, "a new page is not counted once the old counts have aged")
 
+    # Atomics allocated while a flip to device runs start a new count, which
+    # goes on after a flip back to host bias
+    hot = BiasModel(model)
+    hot.configure(base_mb=0x100, size_mb=1)
+    page = 0x1000
+    to_device = 1 << (8 * (page % PAGES_PER_TABLE_LINE))
+    for index in range(THRESHOLD):
+        hot.count_atomic(page, 100 + index)
+    for index in range(3):
+        hot.count_atomic(page, 150 + index)
+    flip, problem = hot.classify_write(hot.table_line(page), to_device, False)
+    expect(problem is None and hot.flip_problem(flip) is None, "16 atomics do not allow a flip of a fresh page")
+    hot.apply_flip(flip, 300)
+    hot.apply_flip(hot.classify_write(hot.table_line(page), 0, False)[0], 400)
+    for index in range(THRESHOLD - 4):
+        hot.count_atomic(page, 500 + index)
+    flip, problem = hot.classify_write(hot.table_line(page), to_device, False)
+    expect(problem is None and hot.flip_problem(flip) is not None, "15 atomics since the last flip allow a flip")
+    hot.count_atomic(page, 600)
+    expect(hot.flip_problem(flip) is None, "3 atomics during the flip and 13 after it do not allow a flip")
+
     # A threshold of zero asks for nothing, pages past the table are not counted
     fresh.configure(threshold=0)
     expect(not any(fresh.count_atomic(0x77, cycle) for cycle in range(40)), "threshold 0 asks for a flip")
