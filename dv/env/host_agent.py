@@ -516,7 +516,18 @@ class HostAgent:
         delay = self.config.snoop_delay
         if self.config.snoop_delay_max is not None:
             delay = self.rng.randint(self.config.snoop_delay, self.config.snoop_delay_max)
-        self.answers.append(Answer(self._due(cycle, delay), snoop, state, data, set(self.unsent)))
+        self.answers.append(Answer(self._due(cycle, delay), snoop, state, data, self._writebacks_before(snoop)))
+
+    def _writebacks_before(self, snoop):
+        """Writebacks that the answer must follow. An INV answer waits only
+        for a writeback of its own line, which would otherwise reach the block
+        after the answer and be discarded as stale. Every other INV is
+        answered at once, because the host never waits on its own requests,
+        and a writeback may wait for a credit behind them. An INV_SET answer
+        follows every writeback sent before it."""
+        if snoop.opcode != spec.SNP_INV or snoop.line is None:
+            return set(self.unsent)
+        return {key for key, request in self.unsent.items() if self.dpa_line(request.addr) == snoop.line}
 
     @staticmethod
     def _due(cycle, delay):
