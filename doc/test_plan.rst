@@ -172,6 +172,7 @@ Requirements and review cases
    "S3, cacheable read missing the bias cache", "``test_page_bias.test_s3_flip_while_read_waits_for_fill``"
    "S4, stale writeback after a timeout", "``test_review.test_s4_stale_writeback_discarded``"
    "S5, page locked until its last waiter is linked", "``test_page_bias.test_s5_waiters_stay_ahead``"
+   "writeback of a line of a flipping page while the host's own lock waiters hold its RwD credits", "``test_page_bias.test_writeback_behind_own_waiters``"
    "S6, ``EVICT`` meeting a head without final data", "``test_review.test_s6_evict_meets_active_entry``"
    "R2 to R5", "``test_review`` (one test each)"
    "R1, atomic on a held line of a flipping page", "``test_page_bias.test_r1_atomic_on_held_line_of_flipping_page``"

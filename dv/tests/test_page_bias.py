@@ -29,6 +29,7 @@ POISON_PAGES = (0x1C0, 0x200, 0x240)
 R1_PAGE = 0x280
 S3_PAGE = 0x2C0
 S5_PAGE = 0x300
+CREDIT_PAGE = 0x340
 PAIR_PAGE = 0x3C0
 POISON_CHAIN_PAGE = 0x3E0
 SHORT_PAGE = 0x800
@@ -50,6 +51,9 @@ HOT_ATOMIC_WEIGHT = 12
 CLEAR_MIX_MESSAGES = 800
 S5_WAITERS = 40
 S5_LINES = 4
+# Lane 0's quota in the writeback credit test, small enough for its lock
+# waiters to fill it at every tracker size
+CREDIT_QUOTA = 4
 PAIR_DELAYS = range(-3, 4)
 POISON_CHAIN_DELAYS = range(56, 88, 2)
 
@@ -847,6 +851,49 @@ class test_s5_waiters_stay_ahead(BiasTest):
         await settle(env)
         expect_flips(env, watch, False, [page])
         await finish(env, watch, "s5_waiters_stay_ahead", flips=2)
+
+
+@bias_test("review")
+class test_writeback_behind_own_waiters(BiasTest):
+    """Host 0 evicts a modified line of a page that flips to device bias,
+    while its own atomics to other lines of the page wait on the page lock
+    and fill its lane's quota, and more of them hold every RwD credit. The
+    WR_EVICT must not wait behind those requests: it reaches the block ahead
+    of the host's answer to the flip's INV of the line, no snoop times out,
+    and memory keeps the written-back data."""
+
+    watchdog_cycles = 300_000
+
+    async def scenario(self, env):
+        watch = await set_up(env)
+        page = Page(env, CREDIT_PAGE)
+        agent = env.host[0]
+        await acquire(env, page, 0, [0])
+        line = page.line(0)
+        timeouts = await env.registers.read(spec.event_reg(spec.EVENT_SNOOP_TIMEOUT))
+        await env.registers.write(spec.REG_QUOTA_MAX_0, CREDIT_QUOTA)
+
+        # Sixteen atomics ask for the flip, the rest wait on the lock or in
+        # the RwD input queue, and the writeback queues behind them
+        hot = [page.atomic(0, 8 + index) for index in range(THRESHOLD)]
+        waiting = CREDIT_QUOTA + 2 * spec.INBOUND_CREDITS
+        waiters = [page.atomic(0, 24 + index % 32) for index in range(waiting)]
+        writeback = agent.evict(line)
+        if writeback is None:
+            env.error(f"h0 could not write back line {line:#x}")
+        limit = 4 * env.model.snoop_timeout
+        await wait_answered(env, hot + waiters + [writeback], limit)
+        await settle(env)
+
+        counted = await env.registers.read(spec.event_reg(spec.EVENT_SNOOP_TIMEOUT))
+        if counted != timeouts:
+            env.error(
+                f"{counted - timeouts} snoops timed out while h0's writeback of line {line:#x} waited "
+                f"behind its own atomics for an RwD credit"
+            )
+        expect_flips(env, watch, True, [page])
+        await env.registers.write(spec.REG_QUOTA_MAX_0, env.trackers)
+        await finish(env, watch, "writeback_behind_own_waiters", flips=1)
 
 
 @bias_test("review", builds=("2h",))
