@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from env import traffic
 from env.env import HOST_WINDOW_BASE, HOST_WINDOW_DPA, PRIVATE_WINDOW_MB
-from env.bias_watch import BiasWatch, held_lines_of_page, snoops_of_page, wait_answered
+from env.bias_watch import BiasWatch, held_lines_of_page, snoops_of_page, wait_answered, wait_flip_idle
 from env.uvm_env import DcohBaseTest, ModelOnlyTest
 from model import spec
 from model.bias import DETECTOR_PAGES, FILL_BUFFERS, PAGES_PER_TABLE_LINE, BiasModel, page_of_line
@@ -29,6 +29,7 @@ POISON_PAGES = (0x1C0, 0x200, 0x240)
 R1_PAGE = 0x280
 S3_PAGE = 0x2C0
 S5_PAGE = 0x300
+CREDIT_PAGE = 0x340
 PAIR_PAGE = 0x3C0
 POISON_CHAIN_PAGE = 0x3E0
 SHORT_PAGE = 0x800
@@ -50,6 +51,9 @@ HOT_ATOMIC_WEIGHT = 12
 CLEAR_MIX_MESSAGES = 800
 S5_WAITERS = 40
 S5_LINES = 4
+# Lane 0's quota in the writeback credit test, small enough for its lock
+# waiters to fill it at every tracker size
+CREDIT_QUOTA = 4
 PAIR_DELAYS = range(-3, 4)
 POISON_CHAIN_DELAYS = range(56, 88, 2)
 
@@ -139,6 +143,7 @@ async def set_up(env, threshold=None, window=None, clear=False):
 async def settle(env):
     """Every response is in and any flip that follows them has run."""
     await env.wait_quiet()
+    await wait_flip_idle(env)
     await ClockCycles(env.dut.clk, SETTLE_CYCLES)
     await env.wait_quiet()
 
@@ -239,6 +244,27 @@ def check_model_rules():
     expect(fresh.count_of(0x99) == 0, "a 17th page is counted while 16 counts are young")
     fresh.count_atomic(0x99, 10 + WINDOW)
     expect(fresh.count_of(0x99) == 1, "a new page is not counted once the old counts have aged")
+
+    # Atomics allocated while a flip to device runs start a new count, which
+    # goes on after a flip back to host bias
+    hot = BiasModel(model)
+    hot.configure(base_mb=0x100, size_mb=1)
+    page = 0x1000
+    to_device = 1 << (8 * (page % PAGES_PER_TABLE_LINE))
+    for index in range(THRESHOLD):
+        hot.count_atomic(page, 100 + index)
+    for index in range(3):
+        hot.count_atomic(page, 150 + index)
+    flip, problem = hot.classify_write(hot.table_line(page), to_device, False)
+    expect(problem is None and hot.flip_problem(flip) is None, "16 atomics do not allow a flip of a fresh page")
+    hot.apply_flip(flip, 300)
+    hot.apply_flip(hot.classify_write(hot.table_line(page), 0, False)[0], 400)
+    for index in range(THRESHOLD - 4):
+        hot.count_atomic(page, 500 + index)
+    flip, problem = hot.classify_write(hot.table_line(page), to_device, False)
+    expect(problem is None and hot.flip_problem(flip) is not None, "15 atomics since the last flip allow a flip")
+    hot.count_atomic(page, 600)
+    expect(hot.flip_problem(flip) is None, "3 atomics during the flip and 13 after it do not allow a flip")
 
     # A threshold of zero asks for nothing, pages past the table are not counted
     fresh.configure(threshold=0)
@@ -809,6 +835,11 @@ class test_s5_waiters_stay_ahead(BiasTest):
         watch = await set_up(env)
         page = Page(env, S5_PAGE, shared=env.two_hosts)
         await make_device(env, watch, page)
+        # The waiters count towards a flip back to device bias, which follows
+        # only if some of them are allocated after the lock has gone. With
+        # fewer tracker entries they are, so the detector is turned off to
+        # keep the number of flips the same at every size.
+        await watch.configure(threshold=0)
         writer = 1 if env.two_hosts else 0
         reader = page.read_exclusive(0, 0)
         waiters = [page.atomic(0, 1 + index % S5_LINES, operand=index + 1) for index in range(S5_WAITERS)]
@@ -820,6 +851,49 @@ class test_s5_waiters_stay_ahead(BiasTest):
         await settle(env)
         expect_flips(env, watch, False, [page])
         await finish(env, watch, "s5_waiters_stay_ahead", flips=2)
+
+
+@bias_test("review")
+class test_writeback_behind_own_waiters(BiasTest):
+    """Host 0 evicts a modified line of a page that flips to device bias,
+    while its own atomics to other lines of the page wait on the page lock
+    and fill its lane's quota, and more of them hold every RwD credit. The
+    WR_EVICT must not wait behind those requests: it reaches the block ahead
+    of the host's answer to the flip's INV of the line, no snoop times out,
+    and memory keeps the written-back data."""
+
+    watchdog_cycles = 300_000
+
+    async def scenario(self, env):
+        watch = await set_up(env)
+        page = Page(env, CREDIT_PAGE)
+        agent = env.host[0]
+        await acquire(env, page, 0, [0])
+        line = page.line(0)
+        timeouts = await env.registers.read(spec.event_reg(spec.EVENT_SNOOP_TIMEOUT))
+        await env.registers.write(spec.REG_QUOTA_MAX_0, CREDIT_QUOTA)
+
+        # Sixteen atomics ask for the flip, the rest wait on the lock or in
+        # the RwD input queue, and the writeback queues behind them
+        hot = [page.atomic(0, 8 + index) for index in range(THRESHOLD)]
+        waiting = CREDIT_QUOTA + 2 * spec.INBOUND_CREDITS
+        waiters = [page.atomic(0, 24 + index % 32) for index in range(waiting)]
+        writeback = agent.evict(line)
+        if writeback is None:
+            env.error(f"h0 could not write back line {line:#x}")
+        limit = 4 * env.model.snoop_timeout
+        await wait_answered(env, hot + waiters + [writeback], limit)
+        await settle(env)
+
+        counted = await env.registers.read(spec.event_reg(spec.EVENT_SNOOP_TIMEOUT))
+        if counted != timeouts:
+            env.error(
+                f"{counted - timeouts} snoops timed out while h0's writeback of line {line:#x} waited "
+                f"behind its own atomics for an RwD credit"
+            )
+        expect_flips(env, watch, True, [page])
+        await env.registers.write(spec.REG_QUOTA_MAX_0, env.trackers)
+        await finish(env, watch, "writeback_behind_own_waiters", flips=1)
 
 
 @bias_test("review", builds=("2h",))
