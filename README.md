@@ -188,25 +188,29 @@ only compute parameters.
   every run.
 - The layout target (`make pnr`), the equivalence check of a routed netlist
   and the gate-level checks are not written.
-- At the reduced sizes (64 trackers, 512 filter sets) several tests fail
-  that pass at full size, on both simulators, so they are left out of the
-  coverage run: `test_page_bias.test_clear_under_traffic` in 2H (a memory
-  write of a line with poison while host 1 holds it shared, which may be a
-  coherence fault), `test_accel_port.test_reset_in_traffic_and_first_cycle`
+- At the reduced sizes (64 trackers, 512 filter sets) some tests have been
+  seen to fail that pass at full size: `test_accel_port.test_reset_in_traffic_and_first_cycle`
   (an R beat that nothing owes), `test_two_host.test_two_host_faults_isolated`,
   `test_acceptance.test_acceptance` and `test_acceptance.test_reset_mid_traffic`
-  in 2H (a commit of a tag with no accepted request),
-  `test_page_bias.test_s5_waiters_stay_ahead` in 2H (three flips counted
-  where two are expected), and since the tracker, merge and bias answer
-  changes were merged also `test_page_bias.test_threshold_and_window` (no
-  flip after 16 atomics), `test_page_bias.test_s3_flip_while_read_waits_for_fill`
-  in 1H (no flip to device), `test_gap_coherence.test_poisoned_table_line_written_back`
-  (the table line never leaves the bias cache) and
-  `test_gap_isolation.test_silent_host_leaves_other_snoops` (an atomic of
-  host 1 not answered within 2,622 cycles). Whether the testbench or the
-  design is at fault has not been found. The layout of `make pnr` is to be
-  made at these sizes.
-- `test_gap_set_invalidation.test_silent_set_invalidations_within_bound`: set invalidations run one at a time, each waiting for a silent host's timeout, so with six sets hit by uncorrectable errors the later reads are answered after 5,210 and 6,232 cycles against a bound of 4,256.
+  in 2H (a commit of a tag with no accepted request). The layout of
+  `make pnr` is to be made at these sizes.
+- `test_page_bias.test_writeback_behind_own_waiters`: a host's requests that
+  wait in the RwD input FIFO for tracker entries can hold every one of its
+  RwD credits, so its `WR_EVICT` of a line of a flipping page cannot be sent
+  while its lane's entries wait on that page's lock. The flip's `INV` times
+  out, the line is written with poison and the writeback is discarded as
+  stale. Requests and writebacks share the channel's 16 credits.
+- Up to four set invalidations run side by side, one for each set lock
+  entry, and the response bound holds while at most eight sets with
+  uncorrectable errors wait at once. Past eight, a request can wait one more
+  snoop timeout for every four further sets. This is reasoned and tested up
+  to eight sets only. Each host keeps four snoop places for `INV_SET`, so a
+  host holds at most 28 `INV` in the 2H build and 60 in the 1H build. The
+  protocol models still have one set invalidation at a time.
+- The bias model allows a flip to device once the atomics that the bias unit
+  may have counted within one window reach the threshold, because it cannot
+  see when a flip starts. The exact threshold, window and detector capacity
+  are checked by the directed tests of `test_page_bias` only.
 - A second-place writeback whose check came before an `INV_SET` of its set
   was live is found stale once the set has been emptied, as a first-place
   merge is, and its data is discarded. While both hosts have a live `INV_SET`
