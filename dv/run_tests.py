@@ -18,7 +18,8 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parents[1]
 BUILDS = {"1h": "ak_dcoh_1h", "2h": "ak_dcoh_2h"}
 FIELDS = {"module", "toplevel", "build", "files", "name", "parameters",
-          "defines", "environment", "timeout", "random_start", "coverage"}
+          "defines", "environment", "timeout", "random_start", "coverage",
+          "full_size_tests"}
 
 groups = set()
 guard = threading.Lock()
@@ -38,8 +39,9 @@ class Job:
     timeout: int = 300
     random_start: str = ""
     top: bool = False
-    coverage: object = True
+    coverage: bool = True
     environment: dict = field(default_factory=dict)
+    full_size_tests: list = field(default_factory=list)
 
 
 @dataclass
@@ -89,7 +91,8 @@ def load_jobs(table_path):
                         int(entry.get("timeout", 300)),
                         entry.get("random_start", toplevel if "build" in entry else ""),
                         "build" in entry, entry.get("coverage", True),
-                        {key: str(value) for key, value in entry.get("environment", {}).items()}))
+                        {key: str(value) for key, value in entry.get("environment", {}).items()},
+                        list(entry.get("full_size_tests", []))))
     if len({(job.module, job.label) for job in jobs}) != len(jobs):
         raise SystemExit("run_tests: two jobs share a module and name")
     return jobs
@@ -259,6 +262,7 @@ def run_job(job, test, arguments):
     workdir.mkdir(parents=True, exist_ok=True)
     results_file = workdir / "results.xml"
     results_file.unlink(missing_ok=True)
+    (workdir / "coverage.xml").unlink(missing_ok=True)
     (workdir / "seconds").unlink(missing_ok=True)
     log_path = workdir / "sim.log"
 
@@ -302,9 +306,13 @@ def run_job(job, test, arguments):
         "SIM_PARAMETERS": parameters,
         "SIM_RANDOM_START": job.random_start,
         "SIM_COVERAGE": "1" if arguments.coverage else "",
+        "AK_COVERAGE_FILE": str(workdir / "coverage.xml"),
     } | job.environment
     if test:
         environment["COCOTB_TEST_FILTER"] = f"^{job.module}\\.{test}$"
+    elif arguments.coverage and job.full_size_tests:
+        environment["COCOTB_TEST_FILTER"] = \
+            f"^{job.module}\\.(?!({'|'.join(job.full_size_tests)})$)\\w+$"
 
     problem = build(environment, arguments)
     if problem:
@@ -371,7 +379,8 @@ def parse_arguments():
     parser.add_argument("--top-files", type=Path, nargs="*", default=[],
                         help="file lists added to the top-level builds")
     parser.add_argument("--coverage", action="store_true",
-                        help="count coverage, leaving out the jobs marked coverage = false")
+                        help="count coverage, leaving out the jobs marked coverage = false "
+                        "and the tests named in full_size_tests")
     return parser.parse_args()
 
 
@@ -387,13 +396,13 @@ def main():
     arguments.top_parameters = dict(word.split("=", 1) for word in arguments.top_parameters.split())
     selected = select_jobs(load_jobs(arguments.table), arguments.tests.replace(",", " ").split())
     issues = read_known_issues(arguments.readme)
-    # coverage = false leaves a job out of the coverage run, "only" runs it
-    # there alone
-    wanted = ("only", True) if arguments.coverage else (False, True)
-    for job, _ in selected:
-        if job.coverage not in wanted:
-            print(f"LEFT  {job.module}[{job.label}]: coverage = {job.coverage}")
-    selected = [(job, test) for job, test in selected if job.coverage in wanted]
+    if arguments.coverage:
+        for job, _ in selected:
+            if not job.coverage:
+                print(f"LEFT  {job.module}[{job.label}]: coverage = false")
+            elif job.full_size_tests:
+                print(f"LEFT  {job.module}[{job.label}]: {', '.join(job.full_size_tests)}")
+        selected = [(job, test) for job, test in selected if job.coverage]
     if not selected:
         raise SystemExit("run_tests: no selected job runs here")
     arguments.build_dir.mkdir(parents=True, exist_ok=True)
@@ -452,6 +461,8 @@ def main():
         "failed": failed,
         "expected_failures": len(expected),
         "seconds": seconds,
+        "cover_exports": sorted({str(arguments.build_dir / job.label / job.module / "coverage.xml")
+                                 for job, _ in selected if job.top}),
         "tests": [{"id": result.ident, "passed": result.passed,
                    "known_issue": bool(known_issue(result, issues)),
                    "reason": result.reason, "log": result.log}
