@@ -99,7 +99,7 @@ COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_SIZES := TRACKERS=64 FILTER_SETS=512
 
 coverage:
-	@rm -f $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
+	@rm -f $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/sampled.xml
 	@$(call coverage_clean,$(COVERAGE_DIR))
 	$(PYTHON) dv/run_tests.py --build-dir $(COVERAGE_DIR) --sim-hook $(COVERAGE_HOOK) \
 	  --coverage --top-parameters "$(COVERAGE_SIZES)" --top-files dv/cover/cover.f --build-threads $(BUILD_THREADS) \

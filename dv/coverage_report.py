@@ -1,9 +1,14 @@
 #!/usr/bin/env python3
 import argparse
+import csv
+import json
 import re
 import sys
 from collections import defaultdict
 from pathlib import Path
+from xml.etree import ElementTree
+
+from cocotb_coverage.coverage import merge_coverage
 
 REPO = Path(__file__).resolve().parents[1]
 DESIGN_LISTS = ("rtl/ak_dcoh_1h.f", "rtl/ak_dcoh_2h.f")
@@ -111,13 +116,59 @@ def read_cover_points(data):
     return hits, problems
 
 
-def planned_cover_points(test_plan):
-    """Names in the first column of the test plan's cover point table."""
-    text = test_plan.read_text()
-    section = text.split("\nCover points\n", 1)
-    if len(section) < 2:
-        return None
-    return re.findall(r'^\s+"``([\w.\[\]]+)``"', section[1], re.MULTILINE)
+def plan_tables(test_plan):
+    """Rows of the csv tables in the test plan's Cover points section, by
+    their header line, with the literal quotes taken off every cell."""
+    section = test_plan.read_text().split("\nCover points\n", 1)
+    tables = {}
+    for table in section[1].split(".. csv-table::")[1:] if len(section) == 2 else []:
+        header = re.search(r":header:\s*(.*)", table).group(1)
+        rows = re.findall(r'^\s+(".*")\s*$', table, re.MULTILINE)
+        tables[header] = [[cell.strip("`") for cell in next(csv.reader([row], skipinitialspace=True))]
+                          for row in rows]
+    return tables
+
+
+def read_sampled_points(summary, merged):
+    """Bins and hits of the testbench's cocotb-coverage points, merged over
+    the exports of every top-level job of the run."""
+    problems = []
+    exports = json.loads(summary.read_text()).get("cover_exports", [])
+    for name in exports:
+        try:
+            ElementTree.parse(name)
+        except (OSError, ElementTree.ParseError) as error:
+            problems.append(f"cover point export {name} is missing or unreadable ({error})")
+    if problems or not exports:
+        return {}, problems or [f"{summary} names no cover point export"]
+    merge_coverage(lambda text: None, str(merged), *exports)
+    points = {}
+    for point in ElementTree.parse(merged).getroot().iter():
+        if "at_least" in point.attrib:
+            points[point.get("abs_name")] = {item.get("bin"): int(item.get("hits"))
+                                             for item in point if "hits" in item.attrib}
+    return points, problems
+
+
+def report_sampled_points(points, unreachable):
+    failures = []
+    for name, bins in sorted(points.items()):
+        hit = sum(1 for count in bins.values() if count)
+        print(f"  {name:28} {hit:3} of {len(bins):3} bins hit {percent(hit, len(bins)):6.1f}%")
+        for label, count in bins.items():
+            if not count and (name, label) not in unreachable:
+                failures.append(f"sampled bin {name} {label} never hit")
+            elif count and (name, label) in unreachable:
+                failures.append(f"sampled bin {name} {label} was hit, the test plan says it cannot be")
+    known = {(name, label) for name, bins in points.items() for label in bins}
+    failures += [f"unreachable bin {name} {label} of the test plan is not in the data"
+                 for name, label in sorted(set(unreachable) - known)]
+    total = len(known)
+    hit = sum(1 for bins in points.values() for count in bins.values() if count)
+    print(f"sampled points: {hit} of {total} bins hit ({percent(hit, total):.1f}%), "
+          f"{len(unreachable)} unreachable, {percent(hit, total - len(unreachable)):.1f}% "
+          "of the reachable bins")
+    return failures
 
 
 def unit_of(relative):
@@ -163,7 +214,8 @@ def main():
     failures = []
     info = arguments.build_dir / "merged.info"
     data = arguments.build_dir / "merged.dat"
-    for path in (arguments.exclusions, arguments.test_plan, info, data):
+    summary = arguments.build_dir / "summary.json"
+    for path in (arguments.exclusions, arguments.test_plan, info, data, summary):
         if not path.is_file():
             failures.append(f"{path} is missing")
     if failures:
@@ -181,10 +233,16 @@ def main():
 
     hits, problems = read_cover_points(data)
     failures += problems
-    planned = planned_cover_points(arguments.test_plan)
+    tables = plan_tables(arguments.test_plan)
+    planned = [row[0] for row in tables.get('"Cover point", "Bins"', [])]
+    unreachable = {}
+    for row in tables.get('"Sampled point", "Bin", "Why it is never hit"', []):
+        if len(row) != 3 or not row[2]:
+            failures.append(f"unreachable bin row {row} needs a point, a bin and a reason")
+        else:
+            unreachable[(row[0], row[1])] = row[2]
     if not planned:
         failures.append(f"{arguments.test_plan} has no cover point table")
-        planned = []
     for name in planned:
         bins = {point: count for point, count in hits.items()
                 if point == name or point.startswith(name + ".")}
@@ -199,6 +257,10 @@ def main():
                                   for name in planned))
     failures += [f"cover point bin {point} is not in the test plan" for point in unplanned]
     print(f"cover points: {sum(1 for count in hits.values() if count)} of {len(hits)} bins hit")
+
+    points, problems = read_sampled_points(summary, arguments.build_dir / "sampled.xml")
+    failures += problems
+    failures += report_sampled_points(points, unreachable)
 
     for failure in failures:
         print(f"coverage: FAIL {failure}")

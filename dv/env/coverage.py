@@ -2,6 +2,7 @@
 
 import os
 
+import cocotb._shutdown
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 from model import spec
@@ -107,8 +108,13 @@ def sample_stress(kind):
     pass
 
 
-def export(name):
-    """Write the coverage database beside the test results."""
-    folder = os.environ.get("AK_COVERAGE_DIR", ".")
-    os.makedirs(folder, exist_ok=True)
-    coverage_db.export_to_xml(filename=os.path.join(folder, f"coverage_{name}.xml"))
+def export():
+    """Write the coverage database of the module run beside its results. The
+    database holds every test of the run so far, so each call replaces the
+    file."""
+    coverage_db.export_to_xml(filename=os.environ.get("AK_COVERAGE_FILE", "coverage.xml"))
+
+
+# The last export is made when cocotb shuts down, after the last test, even
+# one that failed. The shutdown hook is cocotb's own and not public API.
+cocotb._shutdown.register(export)

@@ -448,7 +448,7 @@ class DcohEnv:
             self.error("STATUS.IDLE is low after every response arrived")
         if check_memory:
             self.compare_memory()
-        coverage.export(name)
+        coverage.export()
         self.log.info(
             "%s: %d responses, %d commits, longest latency %d cycles",
             name,

@@ -486,7 +486,7 @@ async def finish(env, name):
     else:
         env.error("STATUS.IDLE is low after every response arrived")
     env.compare_memory()
-    coverage.export(name)
+    coverage.export()
     env.log.info(
         "%s: %d responses, %d commits, %d log entries matched, longest latency %d cycles",
         name, env.scoreboard.responses, env.model.commits, env.log_check.matched, env.scoreboard.max_latency,
@@ -1368,5 +1368,5 @@ if os.environ.get("COCOTB_TOPLEVEL", "ak_dcoh_1h") == "ak_dcoh_1h":
             for number, kind in enumerate(AFTER_RESET_CASES):
                 await fault_after_reset(env, kind, number)
             env.compare_memory()
-            coverage.export("fault_after_reset")
+            coverage.export()
             env.check()
