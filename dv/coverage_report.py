@@ -165,9 +165,9 @@ def report_sampled_points(points, unreachable):
                  for name, label in sorted(set(unreachable) - known)]
     total = len(known)
     hit = sum(1 for bins in points.values() for count in bins.values() if count)
+    excused = sum(1 for name, label in unreachable if points.get(name, {}).get(label) == 0)
     print(f"sampled points: {hit} of {total} bins hit ({percent(hit, total):.1f}%), "
-          f"{len(unreachable)} unreachable, {percent(hit, total - len(unreachable)):.1f}% "
-          "of the reachable bins")
+          f"{excused} unreachable, {percent(hit, total - excused):.1f}% of the reachable bins")
     return failures
 
 
