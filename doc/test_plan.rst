@@ -224,6 +224,14 @@ name. The points at the ports watch host 0 and both memory channels.
    "``error_log.class_id``", "every error class that is logged, 0 to 18"
 
 The testbench also samples transaction-level points with cocotb-coverage in
-``dv/env/coverage.py`` (chain depth, grants, snoop answers, writeback paths
-and stress kinds) and writes them beside each test's results. ``make
-coverage`` does not count those.
+``dv/env/coverage.py``: request opcodes, outcomes and error codes, atomic
+ops, sizes and CAS results, commit chain depth, opcode and lane, response
+poison, cache grants, snoop answers, writeback paths, error log classes,
+memory faults and stress kinds. Every top-level module run exports them, and
+``make coverage`` merges the exports of all its jobs and fails when a bin is
+never hit, unless it is listed as unreachable with the reason. Such a bin
+goes in a table headed "Sampled point", "Bin", "Why it is never hit", with
+the bin named as the report prints it. No bin is listed, because every bin
+can be reached. Two of them, ``r_stall`` and ``b_stall`` of
+``top.stress.kind``, are sampled by no test yet, although the isolation tests
+hold R and B, so the coverage run fails on them.

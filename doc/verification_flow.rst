@@ -21,27 +21,29 @@ module against one design:
    build = "2h"
    timeout = 120
 
-================  ============================================================
-Field             Meaning
-================  ============================================================
-``module``        cocotb test module, found in ``dv/tests`` or beside ``files``
-``build``         ``1h`` or ``2h``, the design list ``rtl/ak_dcoh_<build>.f``
-                  followed by ``rtl/sim.f``
-``files``         file list of a unit bench, used instead of ``build``
-                  (for example ``dv/unit/tracker/files.f``)
-``toplevel``      HDL top. Defaults to ``ak_dcoh_1h`` or ``ak_dcoh_2h`` for a
-                  build and is required with ``files``
-``name``          label in test ids. Defaults to the build, or to the folder
-                  of ``files``
-``parameters``    top-level parameter overrides, such as ``{ TRACKERS = 64 }``
-``defines``       macro definitions, such as ``{ AK_SMALL_FILTER = 1 }``
-``environment``   variables for the test alone, such as
-                  ``{ BIAS_GROUP = "flip" }``. They do not change the build
-``timeout``       wall-clock seconds for the module run (default 300)
-``random_start``  module whose instances start from random values (unit jobs)
-``coverage``      ``false`` to leave the job out of ``make coverage``, or
-                  ``"only"`` to run it there alone (see Coverage)
-================  ============================================================
+=====================  ============================================================
+Field                  Meaning
+=====================  ============================================================
+``module``             cocotb test module, found in ``dv/tests`` or beside ``files``
+``build``              ``1h`` or ``2h``, the design list ``rtl/ak_dcoh_<build>.f``
+                       followed by ``rtl/sim.f``
+``files``              file list of a unit bench, used instead of ``build``
+                       (for example ``dv/unit/tracker/files.f``)
+``toplevel``           HDL top. Defaults to ``ak_dcoh_1h`` or ``ak_dcoh_2h`` for a
+                       build and is required with ``files``
+``name``               label in test ids. Defaults to the build, or to the folder
+                       of ``files``
+``parameters``         top-level parameter overrides, such as ``{ TRACKERS = 64 }``
+``defines``            macro definitions, such as ``{ AK_SMALL_FILTER = 1 }``
+``environment``        variables for the test alone, such as
+                       ``{ BIAS_GROUP = "flip" }``. They do not change the build
+``timeout``            wall-clock seconds for the module run (default 300)
+``random_start``       module whose instances start from random values (unit jobs)
+``coverage``           ``false`` to leave the job out of ``make coverage`` (see
+                       Coverage)
+``full_size_tests``    tests of the module that ``make coverage`` leaves out,
+                       because they need the full size
+=====================  ============================================================
 
 A module and name pair must be unique. The same module can run on both builds
 or with other parameters by adding an entry with another ``name``. Jobs with
@@ -147,47 +149,30 @@ reduced sizes have the same lines and branches and build in a fraction of the
 time. A job that sets a size itself keeps it, and unit benches keep their
 own parameters.
 
-Jobs marked ``coverage = false`` are left out of the coverage run, each with
-a ``LEFT`` line, and ``make test`` still runs them. They are of four kinds:
+Every top-level module runs in the coverage run as well as in ``make test``,
+so that each is seen at both sizes. A job can stay out of it, or name tests
+in ``full_size_tests`` that stay out, only where the figure it checks needs
+the full size, and the test list gives that reason beside the entry. The
+runner prints a ``LEFT`` line for each. These are left out:
 
-- Jobs that measure rates against the requirement figures, or pick their
-  tests by size: ``test_throughput``, ``test_two_host``, ``test_accel_port``,
-  the rate groups of ``test_page_bias`` and the full-size and 64-tracker jobs
-  of ``test_isolation``. At 64 trackers the read and write mix ran at 0.684
-  messages per cycle and random-line atomics at 0.372 per cycle, against 0.9
-  and 0.98, because 64 entries cannot cover 120 ns of memory latency at those
-  rates.
-- Jobs with a test that fails at 64 trackers and 512 sets, on the main
-  simulator as on Verilator with the same message, and passes at full size:
-  ``test_page_bias[2h-clear]`` (``test_clear_under_traffic``, a poisoned
-  memory write of a line that host 1 holds shared),
-  ``test_page_bias[2h-review]`` (``test_s5_waiters_stay_ahead``, the flip
-  event counter reads 3 where 2 is expected), ``test_acceptance[2h]``
-  (``test_acceptance`` and ``test_reset_mid_traffic``, a commit of a tag with
-  no accepted request) and, for its reset test, the main ``test_accel_port``
-  job. ``test_two_host`` also has ``test_two_host_faults_isolated`` failing
-  that way. After the registered tracker flags, the per-host merge places
-  and the registered bias answer were merged, more jobs failed that way in
-  the coverage run and are left out too: ``test_page_bias[1h-flip]`` and
-  ``[2h-flip]`` (``test_threshold_and_window``, no flip counted after 16
-  atomics), ``test_page_bias[1h-review]``
-  (``test_s3_flip_while_read_waits_for_fill``, no flip to device),
-  ``test_gap_coherence`` in both builds (the table line never leaves the
-  bias cache, so the test cannot reach its check), ``test_gap_lane_rate`` in
-  both builds (0.13 and 0.22 a cycle, a rate test at 64 trackers) and
-  ``test_gap_isolation[2h]`` (``test_silent_host_leaves_other_snoops``, an
-  atomic of host 1 not answered within 2,622 cycles). Whether the testbench
-  or the design is wrong at those sizes is not known yet.
+- Rates against the requirement figures, which need 256 trackers in flight
+  to cover the memory latency: every test of ``test_throughput``, the rate
+  groups of ``test_page_bias``, ``test_gap_lane_rate``, and the rate tests of
+  ``test_two_host`` and ``test_accel_port``. At 64 trackers the read and
+  write mix ran at 0.684 messages per cycle and random-line atomics at 0.372
+  per cycle, against 0.9 and 0.98.
+- The jobs of ``test_isolation`` at full size and at 64 trackers. The module
+  registers each test for the sizes it was written for (ping-pong, the snoop
+  cap and the silent holder's rate at 256 trackers and 4,096 sets, the quotas
+  at 4,096 sets), so none is registered at 512 sets.
 - The full-size unit jobs ``test_tracker[tracker-256]`` and
   ``test_filter[filter-4096]``, whose lines and branches are those of their
   reduced jobs.
-- The 64-set jobs of ``test_capacity`` and ``test_isolation``, which would
-  need two top builds of their own, left out to keep CI inside its time.
 
-The job ``test_accel_port[1h-coverage]`` runs only in the coverage run. It
-runs every test of ``test_accel_port`` except the two rate tests and the
-reset test (a test filter in its ``environment``), because the accelerator's
-error log classes are reached by no other top-level test.
+The 64-set jobs of ``test_capacity`` and ``test_isolation`` keep their 64
+sets and run at 64 trackers, on two more top builds. Their footprints are
+sized to the 64-set filter, and the tests hold at most 64 requests in
+flight. A test that fails at the reduced size is not left out.
 
 Lines and branches are counted over the design files of ``rtl/``. The
 checkers (``*_chk.sv``), the bind files (``*_bind.sv``) and the RAM macro
@@ -197,7 +182,12 @@ can be excluded only by a row of ``dv/coverage_exclusions.tsv`` that gives the
 file, the line and the reason, separated by tabs. There is no exclusion yet.
 
 The cover points are the covergroups of the test plan (Cover points in the
-test plan), bound into the coverage builds from ``dv/cover``. The report
+test plan), bound into the coverage builds from ``dv/cover``, and the points
+that the testbench samples with cocotb-coverage. Each top-level module run
+exports its sampled bins to ``coverage.xml`` beside its results when cocotb
+shuts down, after the last test and also after a failing one. The report
+merges the exports of every top-level job of the run with cocotb-coverage's
+own merge into ``sampled.xml`` and prints the bins hit of each point. It
 fails on any of these:
 
 - line or branch coverage below the minimum;
@@ -207,22 +197,32 @@ fails on any of these:
 - a cover point bin of the test plan that was never hit, a cover point of the
   test plan that is not in the data, or a bin in the data that the test plan
   does not name;
+- a sampled bin that was never hit and that the test plan does not list as
+  unreachable with its reason, a listed bin that was hit, or a listed bin
+  that is not in the data;
+- a missing or unreadable export of a top-level job that ran;
 - a missing coverage file, test plan or exclusion list.
 
-It prints the lines and branches per unit (the folder under ``rtl/``) and the
-bins hit per cover point. Each run first drops the counts of earlier runs, so
+It prints the lines and branches per unit (the folder under ``rtl/``), the
+bins hit per cover point, and the bins hit per sampled point with the
+figure over all of them. Each run first drops the counts of earlier runs, so
 a run with ``TESTS`` gives the figures of those jobs alone. Builds are kept.
 
-The figures below are the merged counts of the 35 jobs of the coverage run in
-one ``make coverage`` run of ``.ci/run`` (see Where the time goes). All 90 bins
-of the test plan's cover points were hit, and no line is excluded.
+The figures below are the merged counts of the 48 jobs of one
+``make coverage`` run with ``JOBS=4``, made alone on six cores of a shared
+machine and not inside ``.ci/run``. All 90 bins of the test plan's
+covergroups were hit, and no line is excluded. Of the 138 sampled bins, 136
+were hit (98.6%). The two never hit, ``r_stall`` and ``b_stall`` of
+``top.stress.kind``, are sampled by no test, so that run failed on them. It
+also failed on ten tests that fail at the reduced size (Known issues in the
+README).
 
 ================  ============  ======  ============  ======
 Unit (``rtl/``)   Lines                 Branches
 ================  ============  ======  ============  ======
 accel             485 of 493    98.4%   477 of 477    100.0%
 amo               283 of 283    100.0%  341 of 341    100.0%
-bias              987 of 988    99.9%   1156 of 1161  99.6%
+bias              987 of 988    99.9%   1157 of 1161  99.7%
 buffer            47 of 47      100.0%  58 of 59      98.3%
 common            87 of 176     49.4%   100 of 104    96.2%
 core              16 of 16      100.0%  17 of 17      100.0%
@@ -233,8 +233,8 @@ mem               227 of 227    100.0%  281 of 281    100.0%
 pkg               2 of 2        100.0%  0 of 0
 regs              199 of 199    100.0%  229 of 230    99.6%
 snoop             405 of 407    99.5%   473 of 478    99.0%
-tracker           2013 of 2032  99.1%   2300 of 2340  98.3%
-all design files  5524 of 5657  97.6%   6312 of 6378  99.0%
+tracker           2023 of 2032  99.6%   2317 of 2340  99.0%
+all design files  5534 of 5657  97.8%   6330 of 6378  99.2%
 ================  ============  ======  ============  ======
 
 The lines of ``rtl/common`` that are never reached are the functions of
@@ -262,8 +262,21 @@ core while both pools run. The Makefile's default ``JOBS`` follows the same
 rule (one job a core, ``JOB_MIB`` of available memory each) for
 ``make test``, ``make mutants`` and ``make formal`` run by hand. ``.ci/run``
 prints the time of every step and of the whole run, and the runner prints
-the peak memory of every build and job. CI therefore passes ``TIMEOUT_SCALE=2``, which doubles the wall-clock
-time-out of every job of both pools.
+the peak memory of every build and job. CI therefore passes
+``TIMEOUT_SCALE=2``, which doubles the wall-clock time-out of every job of
+both pools.
+
+The whole run fits the 120 minutes that CI is given on six cores (59
+minutes) but not on two (181 minutes). ``.ci/run`` reads the core count,
+and below six cores it leaves out ``make coverage`` and ``make mutants``.
+A two-core CI therefore runs ``make lint``, ``make elab``, ``make unit-sv``,
+every test of ``make test`` at full size and ``make formal``, which keeps it
+under 100 minutes. The reduced-size run and the mutants are left out there,
+so a two-core run does not check them. Each target left out is printed above
+the final line, as in
+``make mutants not run: 2 cores, the whole run needs 6 or more``, and is
+counted neither as passed nor as failed. No count between two and six cores
+was timed, so six is the smallest count known to fit.
 
 
 Where the time goes
@@ -321,9 +334,14 @@ harness and was stopped after 53 minutes, so that run's mutant step
 failed and its time holds those 53 minutes. With the k-induction harness the
 same proof takes 6 s. The run's ``make formal`` also ran the old harness.
 
-The coverage builds share one build per design, at 64 trackers and 512
-filter sets. Peak memory is the resident size of the largest process of the
-build (Verilator or one of its two compiler processes).
+In those runs the coverage builds shared one build per design, at 64
+trackers and 512 filter sets. The coverage run now also builds both tops
+with 64 filter sets for the 64-set jobs. In the ``make coverage`` run of the
+figures under Coverage (``JOBS=4``, ``taskset -c 2-7`` beside other work at a
+load average of about 20) the four top builds took 463 to 593 s (387 to
+429 s CPU), and the whole target took 1,581 s. Peak memory is the resident
+size of the largest process of the build (Verilator or one of its two
+compiler processes).
 
 ==============  ===========  ===========  ========
 Coverage build  6 cores      2 cores      Peak MiB
