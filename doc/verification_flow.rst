@@ -270,9 +270,9 @@ The whole run fits the 120 minutes that CI is given on six cores (59
 minutes) but not on two (181 minutes). ``.ci/run`` reads the core count,
 and below six cores it leaves out ``make coverage`` and ``make mutants``.
 A two-core CI therefore runs ``make lint``, ``make elab``, ``make unit-sv``,
-every test of ``make test`` at full size and ``make formal``, which keeps it
-under 100 minutes. The reduced-size run and the mutants are left out there,
-so a two-core run does not check them. Each target left out is printed above
+every test of ``make test`` at full size and ``make formal``, which took 62
+minutes on two cores (Where the time goes). The reduced-size run and the
+mutants are left out there, so a two-core run does not check them. Each target left out is printed above
 the final line, as in
 ``make mutants not run: 2 cores, the whole run needs 6 or more``, and is
 counted neither as passed nor as failed. No count between two and six cores
@@ -334,7 +334,30 @@ harness and was stopped after 53 minutes, so that run's mutant step
 failed and its time holds those 53 minutes. With the k-induction harness the
 same proof takes 6 s. The run's ``make formal`` also ran the old harness.
 
-In those runs the coverage builds shared one build per design, at 64
+The two-core subset was timed in one more run of ``.ci/run`` from a fresh
+clone with an empty ``HOME``, on cores 0 and 1 (``taskset -c 0,1``) of the
+shared machine at a load average of 11 to 21. It ended with
+``320 passed, 0 failed`` and one expected failure, and listed
+``make coverage`` and ``make mutants`` as not run.
+
+==========================  ========
+Step                        2 cores
+==========================  ========
+Set-up                      24
+``make lint``               157
+``make elab``               17
+``make unit-sv``            3
+``make test``               2,797
+``make formal``             903
+Whole run                   3,724
+==========================  ========
+
+The jobs of ``make test`` used 4,189 s of CPU there, against 7,132 s in the
+earlier two-core run, and the tracker's ``drain`` proof took 704 s. The
+coverage run, left out there, used 4,127 s of CPU in builds and jobs in the
+run below, so on two cores it would add about 35 minutes.
+
+In the first two runs the coverage builds shared one build per design, at 64
 trackers and 512 filter sets. The coverage run now also builds both tops
 with 64 filter sets for the 64-set jobs. In the ``make coverage`` run of the
 figures under Coverage (``JOBS=4``, ``taskset -c 2-7`` beside other work at a
