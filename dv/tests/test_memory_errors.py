@@ -3,7 +3,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles
 
 from env import traffic
-from env.coverage import sample_memory_fault
+from env.coverage import sample_memory_fault, sample_stress
 from env.uvm_env import DcohBaseTest
 from model import spec
 
@@ -135,7 +135,9 @@ class test_memory_stalls(DcohBaseTest):
                 stall = env.rng.randrange(500, 3000)
                 if env.rng.random() < 0.5:
                     channel.config.stall_r_until = env.cycle + stall
+                    sample_stress("r_stall")
                 else:
                     channel.config.stall_b_until = env.cycle + stall
+                    sample_stress("b_stall")
         await sender
         await env.finish("memory_stalls")
