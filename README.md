@@ -188,12 +188,13 @@ only compute parameters.
   every run.
 - The layout target (`make pnr`), the equivalence check of a routed netlist
   and the gate-level checks are not written.
-- At the reduced sizes (64 trackers, 512 filter sets) some tests have been
-  seen to fail that pass at full size: `test_accel_port.test_reset_in_traffic_and_first_cycle`
-  (an R beat that nothing owes), `test_two_host.test_two_host_faults_isolated`,
-  `test_acceptance.test_acceptance` and `test_acceptance.test_reset_mid_traffic`
-  in 2H (a commit of a tag with no accepted request). The layout of
-  `make pnr` is to be made at these sizes.
+- Seen at the reduced sizes with seeds other than the seed 1 of CI:
+  `test_acceptance.test_acceptance` in 1H with seed 2 finds no `INV_SET`
+  sent to host 0 after the filter error in the set of line 0x480b, and no
+  log entry of class 14. Under Verilator some seeds stop at time zero on
+  checker assertions (`a_quiet_in_reset` in the egress and ingress checkers,
+  `a_read_data` in the single-port RAM checker) before the testbench has
+  driven reset. Seed 1 is clean on both simulators.
 - `test_page_bias.test_writeback_behind_own_waiters`: a host's requests that
   wait in the RwD input FIFO for tracker entries can hold every one of its
   RwD credits, so its `WR_EVICT` of a line of a flipping page cannot be sent
