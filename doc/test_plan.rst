@@ -126,7 +126,11 @@ Tests
    "``test_snoop_errors``", "one test per snoop fault, alone and after reset", "2H", "the snoop rows of the bad-input table"
    "``test_acceptance``", "``test_acceptance``, ``test_reset_mid_traffic``", "1H, 2H", "1% bad messages, ten silent snoops, an uncorrectable filter error, reset in traffic"
    "", "``test_fault_after_reset``", "1H", "each host fault alone in the first cycle after reset"
-   "``test_isolation``", "ping-pong, silent holder, snoop cap, quotas, partitions", "2H", "isolation and contention of the two hosts"
+   "``test_isolation``", "``test_ping_pong``", "2H", "eight shared lines pass between the hosts by ``RD_E`` and silent writes, raced by atomics, writes and reads of the other host"
+   "", "``test_silent_holder_isolated``", "2H at full size", "host 0 never answers the snoops of four lines it holds. Host 1's requests to them get poison after the timeout, while both hosts' private read and write mixes keep 0.9 messages per cycle"
+   "", "``test_snoop_cap_per_host``", "2H", "host 0 is silent on more lines than its 28 ``INV`` places and holds exactly 28. Host 1's lines are snooped and their requests answered before any of host 0's snoops can time out. The silent lines are 40, or as many as the lanes hold beside host 1's eight requests (32 at 64 trackers)"
+   "", "``test_quota_max``, ``test_quota_min``, ``test_int_reserve``", "2H", "with memory responses held, a lane stops at its ``QUOTA_MAX``, ``QUOTA_MIN`` keeps entries from the other lane, the lanes leave ``INT_RESERVE`` free, and a recall still runs. Quotas are fractions of ``TRACKERS``"
+   "", "``test_partitions``", "2H at 64 sets", "with disjoint way masks, host 0's overflowing footprint recalls only its own lines, and shared lines contend only in their own ways"
    "``test_registers``", "reset values, access kinds, errors, header", "1H, 2H", "the register map against the C header and the block"
    "``test_page_bias``", "flips both ways, flip racing an eviction, threshold and window, detector full, fill buffers busy, poisoned table read, clear under traffic, R1, S3, S5, R11 and the atomic rates with the table over 64 MB", "1H, 2H", "page bias against the model's table, flips and the three invariants"
    "``test_accel_port``", "reads, writes and every atomic, bursts and ID order, refusals, poison, containment, backpressure, host contention, reset, rates, flip back with atomics in the tracker", "1H", "the accelerator port against the model"

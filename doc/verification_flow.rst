@@ -157,14 +157,16 @@ runner prints a ``LEFT`` line for each. These are left out:
 
 - Rates against the requirement figures, which need 256 trackers in flight
   to cover the memory latency: every test of ``test_throughput``, the rate
-  groups of ``test_page_bias``, ``test_gap_lane_rate``, and the rate tests of
-  ``test_two_host`` and ``test_accel_port``. At 64 trackers the read and
-  write mix ran at 0.684 messages per cycle and random-line atomics at 0.372
-  per cycle, against 0.9 and 0.98.
-- The jobs of ``test_isolation`` at full size and at 64 trackers. The module
-  registers each test for the sizes it was written for (ping-pong, the snoop
-  cap and the silent holder's rate at 256 trackers and 4,096 sets, the quotas
-  at 4,096 sets), so none is registered at 512 sets.
+  groups of ``test_page_bias``, ``test_gap_lane_rate``, the rate tests of
+  ``test_two_host`` and ``test_accel_port``, and the silent holder test of
+  ``test_isolation``, whose private read and write mixes must keep 0.9
+  messages per cycle on each port. At 64 trackers the read and write mix ran
+  at 0.684 messages per cycle and random-line atomics at 0.372 per cycle,
+  against 0.9 and 0.98. The silent holder test is registered at 256 trackers
+  and 4,096 sets alone.
+- ``test_isolation[2h-trackers64]``, which sets only its tracker count and so
+  would repeat ``test_isolation[2h]`` at 64 trackers and 512 sets. At full
+  size it runs the isolation tests at 64 trackers and 4,096 sets.
 - The full-size unit jobs ``test_tracker[tracker-256]`` and
   ``test_filter[filter-4096]``, whose lines and branches are those of their
   reduced jobs.

@@ -48,9 +48,13 @@ MIX_POOL = 16_384
 FEED_OUTSTANDING = 900
 
 CAP_TIMEOUT = 3_000
-CAP_SILENT_LINES = 40
+CAP_HELD_BACK = 12
 CAP_ANSWERED_LINES = 8
 CAP_SETTLE = 200
+
+# Four of each host's 32 snoop places are kept for INV_SET
+INV_SET_PLACES = 4
+INV_PLACES = spec.SNOOPS_PER_HOST_2H - INV_SET_PLACES
 
 # Disjoint partitions: 8 ways for host 0's window, 4 for host 1's, 4 shared
 PARTITIONS = {0: 0x00FF, 1: 0x0F00, 2: 0xF000}
@@ -72,13 +76,23 @@ def build_parameter(name, default):
 
 TRACKERS = build_parameter("TRACKERS", FULL_TRACKERS)
 FILTER_SETS = build_parameter("FILTER_SETS", spec.FILTER_SETS)
-FULL_FILTER = FILTER_SETS == spec.FILTER_SETS
-FULL_SIZE = FULL_FILTER and TRACKERS == FULL_TRACKERS
+FULL_SIZE = FILTER_SETS == spec.FILTER_SETS and TRACKERS == FULL_TRACKERS
+PARTITION_BUILD = FILTER_SETS == PARTITION_SETS
+
+# Entries the two lanes share with every reserve unused
+WRITEBACK_RESERVE = TRACKERS // 8
+LANE_ROOM = TRACKERS - 2 * WRITEBACK_RESERVE - INT_RESERVE_RESET
+
+# Host 0's silent lines fill its INV places and more, and with host 1's
+# answered lines they must fit the lanes at once, so that the requests of
+# host 0 never wait for an entry behind snoops that can only time out.
+CAP_SILENT_LINES = INV_PLACES + min(CAP_HELD_BACK, LANE_ROOM - CAP_ANSWERED_LINES - INV_PLACES)
 
 
 def for_build(matches):
-    """Each job runs the tests written for its parameters. The filter and
-    tracker sizes of every test are listed with its job."""
+    """Each job runs the tests written for its parameters. The 64-set job
+    runs the partition test alone, and the silent holder's rate needs the
+    full size. The rest hold at any other size."""
     if matches:
         return pyuvm.test()
     return lambda test: test
@@ -337,7 +351,7 @@ def side_request(env, host, index, kind, line):
     return request
 
 
-@for_build(FULL_SIZE)
+@for_build(not PARTITION_BUILD)
 class test_ping_pong(IsolationTest):
     """Shared lines move between the hosts by RD_E and silent writes, raced by
     atomics, writes and reads of both hosts."""
@@ -537,9 +551,9 @@ class test_silent_holder_isolated(IsolationTest):
 
 # SNOOP CAP PER HOST
 def most_outstanding(env, agent, timeout):
-    """Most snoops to the host at any handshake, counting a silent snoop only
+    """Most INV to the host at any handshake, counting a silent snoop only
     until the block may time it out."""
-    limit = spec.SNOOPS_PER_HOST_2H
+    limit = INV_PLACES
     most = 0
     for snoop in agent.snoops:
         cycle = snoop.cycle
@@ -556,7 +570,7 @@ def most_outstanding(env, agent, timeout):
     return most
 
 
-@for_build(FULL_SIZE)
+@for_build(not PARTITION_BUILD)
 class test_snoop_cap_per_host(IsolationTest):
     """Host 0 is silent on more lines than it may have snoops outstanding.
     Host 1's lines still get their snoops and complete before any of host 0's
@@ -567,6 +581,9 @@ class test_snoop_cap_per_host(IsolationTest):
     async def scenario(self, env):
         dut = env.dut
         env.require_commit_monitor()
+        if CAP_SILENT_LINES <= INV_PLACES:
+            env.error(f"{env.trackers} trackers hold {CAP_SILENT_LINES} silent lines, no more than the {INV_PLACES} INV places")
+            env.check()
         await env.set_snoop_timeout(CAP_TIMEOUT)
         cocotb.start_soon(env.log_drainer(256))
         silent, answering = env.host
@@ -644,6 +661,8 @@ class test_snoop_cap_per_host(IsolationTest):
         # THE HELD-BACK SNOOPS GO ONCE SLOTS FREE
         await answered(env, waiters, 3 * CAP_TIMEOUT + spec.BOUND_BASE)
         peak = [most_outstanding(env, agent, CAP_TIMEOUT) for agent in env.host]
+        if peak[0] != INV_PLACES:
+            env.error(f"h0 peaked at {peak[0]} outstanding INV with more waiting, where it has {INV_PLACES} places")
         snooped = {snoop.line for snoop in silent.snoops}
         for line in silent_lines:
             if line not in snooped:
@@ -656,7 +675,7 @@ class test_snoop_cap_per_host(IsolationTest):
 
 
 # QUOTAS
-@for_build(FULL_FILTER)
+@for_build(not PARTITION_BUILD)
 class test_quota_max(IsolationTest):
     """A lane holds at most QUOTA_MAX entries and stalls only itself, and
     raising the quota lets it go on to the new limit."""
@@ -722,7 +741,7 @@ async def fill_phase(env, stall, pools, kept, early, late, what):
     return count + more, filled
 
 
-@for_build(FULL_FILTER)
+@for_build(not PARTITION_BUILD)
 class test_quota_min(IsolationTest):
     """QUOTA_MIN keeps entries for its lane that the other lane cannot take.
     Entries the lane already holds count against what is kept."""
@@ -763,7 +782,7 @@ class test_quota_min(IsolationTest):
         await env.finish("quota_min")
 
 
-@for_build(FULL_FILTER)
+@for_build(not PARTITION_BUILD)
 class test_int_reserve(IsolationTest):
     """The lanes leave INT_RESERVE entries free, and a filter recall still runs
     while they hold every other entry."""
@@ -876,7 +895,7 @@ def check_snoop_classes(env, snoops, allowed, what):
                 env.error(f"{what}: h{host} took opcode {snoop.opcode} for line {line} of partition {klass}")
 
 
-@for_build(FILTER_SETS == PARTITION_SETS)
+@for_build(PARTITION_BUILD)
 class test_partitions(IsolationTest):
     """With disjoint way masks, host 0's cacheable footprint recalls only its
     own lines, and shared-window lines contend only among themselves."""
