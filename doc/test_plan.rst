@@ -238,6 +238,6 @@ memory faults and stress kinds. Every top-level module run exports them, and
 never hit, unless it is listed as unreachable with the reason. Such a bin
 goes in a table headed "Sampled point", "Bin", "Why it is never hit", with
 the bin named as the report prints it. No bin is listed, because every bin
-can be reached. Two of them, ``r_stall`` and ``b_stall`` of
-``top.stress.kind``, are sampled by no test yet, although the isolation tests
-hold R and B, so the coverage run fails on them.
+can be reached. The quota tests of ``test_isolation`` sample ``r_stall`` and
+``b_stall`` of ``top.stress.kind`` when they release memory with a read or
+write response due and held back.

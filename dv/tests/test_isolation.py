@@ -5,6 +5,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from env import traffic
+from env.coverage import sample_stress
 from env.env import PRIVATE_WINDOW_MB
 from env.host_agent import TIMEOUT_SLACK
 from env.uvm_env import DcohBaseTest
@@ -203,11 +204,20 @@ class MemoryStall:
 
     def release(self):
         for channel in self.channels:
-            config = self.env.memory[channel].config
+            memory = self.env.memory[channel]
+            if held_due(memory.reads, self.env.cycle):
+                sample_stress("r_stall")
+            if held_due(memory.writes, self.env.cycle):
+                sample_stress("b_stall")
+            config = memory.config
             config.stall_r_until = 0
             config.stall_b_until = 0
         # The bound stretches by the cycles the stalled channels held back
         self.env.scoreboard.bound_extra = self.env.cycle - self.began
+
+
+def held_due(responses, cycle):
+    return any(queue and queue[0][0] <= cycle for queue in responses.values())
 
 
 class LinePool:
