@@ -152,7 +152,8 @@ own parameters.
 Every top-level module runs in the coverage run as well as in ``make test``,
 so that each is seen at both sizes. A job can stay out of it, or name tests
 in ``full_size_tests`` that stay out, only where the figure it checks needs
-the full size, and the test list gives that reason beside the entry. The
+the full size or where it would repeat another job, and the test list gives
+that reason beside the entry. The
 runner prints a ``LEFT`` line for each. These are left out:
 
 - Rates against the requirement figures, which need 256 trackers in flight
@@ -165,8 +166,9 @@ runner prints a ``LEFT`` line for each. These are left out:
   against 0.9 and 0.98. The silent holder test is registered at 256 trackers
   and 4,096 sets alone.
 - ``test_isolation[2h-trackers64]``, which sets only its tracker count and so
-  would repeat ``test_isolation[2h]`` at 64 trackers and 512 sets. At full
-  size it runs the isolation tests at 64 trackers and 4,096 sets.
+  would repeat ``test_isolation[2h]`` at 64 trackers and 512 sets. In
+  ``make test`` it runs the tests of ``test_isolation[2h]`` but the silent
+  holder at 64 trackers and 4,096 sets.
 - The full-size unit jobs ``test_tracker[tracker-256]`` and
   ``test_filter[filter-4096]``, whose lines and branches are those of their
   reduced jobs.
