@@ -128,22 +128,39 @@ make synth     # full-size synthesis and timing of both builds (outside CI)
 ```
 
 The test command is `make test`. `.ci/run` installs the system and Python
-packages and runs every CI target. The tools that run each step, and their
-versions, are listed in `tools/README.rst`. The test flow is described in
-`doc/verification_flow.rst` and the test plan in `doc/test_plan.rst`.
+packages and runs every CI target on six cores or more. On fewer cores it runs
+the lint, the synthesis lint, the SystemVerilog benches, every job of
+`make test` at full size and the proofs, and prints `make coverage` and
+`make mutants` as not run, with the reason, before its closing line; a target
+left out that way is not counted. The tools that run each step, and their
+versions, are listed in `tools/README.rst`. The test flow and its time table
+are described in `doc/verification_flow.rst` and the test plan in
+`doc/test_plan.rst`.
 
 ## Coverage
 
 `make coverage` runs the jobs of the test list on Verilator and counts the
 lines and branches of the design files in `rtl/`. It leaves out the checkers
 (`*_chk.sv`), the bind files and the RAM macro models. The tops are built with
-64 trackers and 512 filter sets, which have the same lines and branches as the
-full size and build in a fraction of the time. Jobs that measure rates, the
-full-size unit jobs, the 64-set filter jobs and the jobs that fail at the
-reduced sizes run in `make test` only (`coverage = false` in
-`dv/tests/tests.toml`, with the reasons in `doc/verification_flow.rst`). The
-run fails below 90% of lines or branches, or on a cover point bin of the test
-plan that was not hit. No line is excluded.
+64 trackers and 512 filter sets, the size that `make pnr` is to lay out, so
+this run is also the reduced-size run of every top-level test module. A test
+stays out of it only where its figure needs the full size, with the reason
+beside its job in `dv/tests/tests.toml`:
+
+- the rates, which need 256 trackers in flight to cover the memory latency:
+  every test of `test_throughput`, the rate groups of `test_page_bias`,
+  `test_gap_lane_rate`, `test_two_host.test_read_write_mix_rate_two_hosts`,
+  `test_accel_port.test_read_write_rate` and `test_atomic_rate`, and
+  `test_isolation.test_silent_holder_isolated`;
+- the full-size unit jobs `test_tracker[tracker-256]` and
+  `test_filter[filter-4096]`, whose lines and branches are those of their
+  reduced jobs, and `test_isolation[2h-trackers64]`, which at 512 sets would
+  repeat the `test_isolation[2h]` job.
+
+The run fails below 90% of lines or branches, on a covergroup bin of the test
+plan that was not hit, or on a bin of the testbench's sampled cover points
+(cocotb-coverage, merged over every job) that was not hit and is not listed
+as unreachable in the test plan. No line is excluded.
 
 Figures of the last `make coverage` run, per folder of `rtl/`:
 
@@ -271,15 +288,11 @@ only compute parameters.
 - The memory agent's channels are still the testbench's own AXI4 slave, not
   cocotbext-axi. Its R and B sources cannot keep the reorder-at-handshake
   behaviour on cocotbext-axi's sources, and AW, W and AR were not moved.
-  The cocotb-coverage points in `dv/env/coverage.py` are sampled but not
-  counted by `make coverage`.
 - The scripts are longer than a few short files: the test runner has 468
   lines, the mutant runner and mutator 402, and the synthesis script 295.
-- CI is far over its time on two cores. `.ci/run` restricted to cores 0
-  and 1 spent 98 minutes on `make test` with the coverage run beside it,
-  before its mutants and proofs, and 181 minutes in all, against the 100
-  minutes that the whole run must stay under. Beside it on the other six cores the whole run took
-  59 minutes, against the 30 aimed at on 8 cores. The jobs are
-  capped by memory (2 GiB a job, against a measured peak of 803 MiB), but
-  the tests themselves were not shortened. See the time table in
+- On fewer than six cores CI runs a subset and leaves out the reduced-size
+  coverage run and the mutants, so a two-core CI does not run the tests at
+  the layout size. On two cores (`taskset -c 0,1`, beside other work) the
+  subset took 62 minutes; the whole run there would take about 130. No core
+  count between two and six was timed. See the time table in
   `doc/verification_flow.rst`.
