@@ -293,6 +293,6 @@ only compute parameters.
 - On fewer than six cores CI runs a subset and leaves out the reduced-size
   coverage run and the mutants, so a two-core CI does not run the tests at
   the layout size. On two cores (`taskset -c 0,1`, beside other work) the
-  subset took 62 minutes; the whole run there would take about 130. No core
+  subset took 62 minutes, where the whole run had taken 181 before. No core
   count between two and six was timed. See the time table in
   `doc/verification_flow.rst`.
