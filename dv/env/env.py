@@ -132,7 +132,7 @@ class DcohEnv:
         await self.bring_up(enable=enable, windows=windows, check_reset=check_reset)
 
     def launch(self):
-        cocotb.start_soon(Clock(self.dut.clk, spec.CLOCK_PERIOD_PS, unit="ps").start())
+        cocotb.start_soon(Clock(self.dut.clk, spec.CLOCK_PERIOD_PS, unit="ps", impl="gpi").start())
         cocotb.start_soon(self._cycle_loop())
         cocotb.start_soon(self._watchdog())
         cocotb.start_soon(self._progress_watchdog())
