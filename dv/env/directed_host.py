@@ -716,7 +716,7 @@ class DirectedBench:
 
     # START
     def launch(self):
-        cocotb.start_soon(Clock(self.dut.clk, spec.CLOCK_PERIOD_PS, unit="ps").start())
+        cocotb.start_soon(Clock(self.dut.clk, spec.CLOCK_PERIOD_PS, unit="ps", impl="gpi").start())
         cocotb.start_soon(self._cycle_loop())
         cocotb.start_soon(self._watchdog())
 
