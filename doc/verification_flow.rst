@@ -286,6 +286,27 @@ was timed, so six is the smallest count known to fit.
 Where the time goes
 -------------------
 
+Most of the test CPU is the simulator evaluating the design. A profile of
+``test_atomics``, the rate tests of ``test_two_host`` and ``test_accel_port``
+and ``test_tracker[tracker-256]`` put 82 to 86% of it in the simulator and 12
+to 17% in the testbench's Python. Elaboration costs 5 to 6 CPU-seconds a job
+at full size, and reset with the wait for ``INIT_DONE`` about 565 cycles a
+test, 2 to 11% of a slow job's cycles. The rest of the cycles carry traffic
+or lie in the fixed windows of the rate tests, and we found no wait or drain
+that checks nothing. With no traffic the full-size design costs 1.15 to
+1.3 ms a cycle and the reduced size 0.58 ms, the same in a bench without
+cocotb. The cost grows mostly with the tracker size, through the
+combinational loops over every entry (the line CAM's compare and encode, and
+the per-entry loops of the coherence, writeback and bias blocks), which
+re-evaluate whenever one entry changes. The RAM macro models cost under
+0.2%. Reading and driving signals through cocotb's value objects was about
+40% of the Python time, so the testbench now uses the simulator objects
+directly and toggles its clocks in the simulator interface. Side by side,
+one job each on the 8-core machine, that took 2 to 5% off each slow job
+(``test_two_host[2h]`` from 339 to 324 CPU-seconds, ``test_throughput[1h]``
+from 211 to 200, ``test_accel_port[1h]`` from 217 to 207) with the same
+results and rates.
+
 Every step was timed in two runs of ``.ci/run`` with an empty ``HOME`` from
 fresh clones, side by side on the 8-core machine. The two-core run had cores
 0 and 1 (``taskset -c 0,1``, 2 + 2 jobs) and ran the commit before the write

@@ -282,7 +282,8 @@ only compute parameters.
   nothing reading an entry's fields in the cycle after its allocation, which
   no assertion states. The engine's completion still selects the owner's
   request over all 256 entries before it writes the line poison flags.
-- The tracker bench writes its inputs through cocotb's internal handle
+- The tracker bench writes its inputs, and the top-level bench reads and
+  drives its signals (`dv/env/signals.py`), through cocotb's internal handle
   calls, which holds only while cocotb stays at the version pinned in
   `dv/requirements.txt`.
 - The memory agent's channels are still the testbench's own AXI4 slave, not
