@@ -13,7 +13,7 @@ covers the case. Every test named there runs in CI (``make test``).
 Later findings are in the same table. B1 to B4 come from a review of the
 registered bias answer (one added cycle between the bias cache and the
 tracker's link stage), made before its RTL was written by a reader who had only
-the specification and a one-page note of the stage. G1 to G10 are gaps found in
+the specification and a one-page note of the stage. G1 to G11 are gaps found in
 the built design by tests and probes. G10 is still open and is listed in the
 README's known issues.
 
@@ -357,3 +357,14 @@ README's known issues.
      - Not fixed.
      - ``test_gap_set_invalidation.test_silent_set_invalidations_within_bound``
        (2H), listed as a known issue.
+   * - G11
+     - A reuse waits in its Req or RwD FIFO while its path is held (the lane
+       at its quota or the tracker full), and the request holding its tag is
+       answered meanwhile. The tag check, made as the message left the FIFO,
+       found the tag free, so the reuse was allocated and answered and no
+       reuse was logged. The acceptance tests at 64 entries saw it with the
+       first response 59 cycles after the reuse's handshake.
+     - Medium
+     - The tag bitmap is looked up and set at the inbound handshake, and the
+       verdict travels with the message through its FIFO.
+     - ``test_bad_input.test_reuse_waiting_in_ingress`` (1H).

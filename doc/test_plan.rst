@@ -99,6 +99,7 @@ Tests
    "", "``test_containment``", "1H", "``CONTAIN_MASK`` contains a source, ``ERR(Contained)``, interrupt, release"
    "", "``test_faults_mixed_in_random_traffic``", "1H", "1% faults in random traffic, every fault in the log"
    "", "``test_error_log_overflow``", "1H", "32 entries held in order, lost count, overflow bit, sticky bits"
+   "", "``test_reuse_waiting_in_ingress``", "1H", "a reuse held in the Req FIFO behind a lane at its quota is dropped and logged although its tag is answered meanwhile"
    "``test_memory_errors``", "``test_read_poison``", "1H", "stored poison returned on DRS and logged"
    "", "``test_atomic_on_poisoned_line``", "1H", "an atomic on a poisoned line or read returns poison and writes nothing"
    "", "``test_write_poison_round_trip``", "1H", "poisoned ``WR`` stored poisoned, read back, cleared by a good write"

@@ -1,13 +1,23 @@
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from env import traffic
 from env.uvm_env import DcohBaseTest
 from model import spec
+from model.reference import Request
 
 FAULT_RUN_MESSAGES = 10_000
 FAULT_RATE = 0.01
+
+# Reuse held in ingress: with lane 0 at a quota of two entries and reads
+# held in memory, the allocation queue fills and the requests behind it wait
+# in the Req FIFO, the reuse among them.
+REUSE_QUOTA = 2
+REUSE_QUEUED = 4  # ingress allocation queue
+REUSE_AHEAD = 3  # requests in the Req FIFO ahead of the reuse
+REUSE_HELD = 4 * spec.REUSE_AMBIGUITY  # cycles the reuse waits before the first is answered
+REUSE_LINE = 0x200
 
 
 @pyuvm.test()
@@ -206,3 +216,48 @@ class test_error_log_sticky(DcohBaseTest):
         await expect_sticky(0, "after both bits were written")
 
         await env.finish("error_log_sticky")
+
+
+@pyuvm.test()
+class test_reuse_waiting_in_ingress(DcohBaseTest):
+    """A reuse that waits in its FIFO, behind requests held at the lane's
+    quota, stays a reuse when the request holding its tag is answered long
+    before the reuse reaches the checks."""
+
+    watchdog_cycles = 60_000
+
+    async def scenario(self, env):
+        dut = env.dut
+        env.require_commit_monitor()
+        await env.registers.write(spec.REG_QUOTA_MAX_0, REUSE_QUOTA)
+        for channel in env.memory:
+            channel.config.stall_r_until = 1 << 62
+
+        first = traffic.read(env, 0, REUSE_LINE)
+        env.send(first)
+        others = [traffic.read(env, 0, REUSE_LINE + 1 + index)
+                  for index in range(REUSE_QUOTA - 1 + REUSE_QUEUED + REUSE_AHEAD)]
+        for request in others:
+            env.send(request)
+        while first.commit_cycle < 0:
+            await RisingEdge(dut.clk)
+        reuse_address = env.host_address(0, REUSE_LINE + len(others) + 1)
+        reuse = Request(0, "req", spec.OP_RD, first.tag, reuse_address, note="reuse")
+        env.send(reuse)
+        while reuse.accept_cycle < 0:
+            await RisingEdge(dut.clk)
+        if reuse.outcome != "drop":
+            env.error(f"the model took {reuse.describe()} as {reuse.outcome}, so no reuse was made")
+        await ClockCycles(dut.clk, REUSE_HELD)
+        allocated = 1 + sum(1 for request in others if request.commit_cycle >= 0)
+        if allocated != REUSE_QUOTA:
+            env.error(f"{allocated} requests allocated at a quota of {REUSE_QUOTA}, so the reuse did not wait in ingress")
+
+        for channel in env.memory:
+            channel.config.stall_r_until = 0
+        await env.wait_quiet()
+        held = first.response_cycle - reuse.accept_cycle
+        if held < spec.REUSE_AMBIGUITY:
+            env.error(f"{first.describe()} answered {held} cycles after the reuse's handshake, inside the window")
+        await env.registers.write(spec.REG_QUOTA_MAX_0, env.trackers)
+        await env.finish("reuse_waiting_in_ingress")

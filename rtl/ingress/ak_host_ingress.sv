@@ -134,11 +134,8 @@ module ak_host_ingress
   decoded_t                                     decoded;
   logic                [         LineWidth-1:0] decoded_data;
 
-  logic                                         lookup_in_use;
-  logic                [      HostTagWidth-1:0] lookup_tag;
-  logic                                         tag_take_valid;
-  logic                                         tag_set_valid;
-  logic                [      HostTagWidth-1:0] tag_set_tag;
+  logic                                         req_reused;
+  logic                                         rwd_reused;
 
   logic                                         queue_push_valid;
   logic                                         queue_push_writeback;
@@ -175,6 +172,7 @@ module ak_host_ingress
   assign credit_enable = init_done && cfg.enable;
 
   // REQ ENTRY
+  assign req_word.reused = req_reused;
   assign req_word.opcode = req_opcode;
   assign req_word.tag = req_tag;
   assign req_word.addr = req_addr;
@@ -190,6 +188,7 @@ module ak_host_ingress
   // next beat with last high. Discarded beats still pass through the FIFO, so a
   // channel never releases more than one credit a cycle.
   assign rwd_word.discard = discarding_q;
+  assign rwd_word.header.reused = rwd_reused;
   assign rwd_word.header.opcode = rwd_opcode;
   assign rwd_word.header.tag = rwd_tag;
   assign rwd_word.header.addr = rwd_addr;
@@ -288,6 +287,7 @@ module ak_host_ingress
   function automatic header_t from_req(req_word_t word, logic writeback, ticket_t ticket);
     header_t header;
     header = '0;
+    header.reused = word.reused;
     header.writeback = writeback;
     header.ticket = ticket;
     header.opcode = word.opcode;
@@ -300,6 +300,7 @@ module ak_host_ingress
   function automatic header_t from_rwd(rwd_header_t word, logic writeback, ticket_t ticket);
     header_t header;
     header.is_rwd = 1'b1;
+    header.reused = word.reused;
     header.writeback = writeback;
     header.ticket = ticket;
     header.opcode = word.opcode;
@@ -422,14 +423,18 @@ module ak_host_ingress
   );
 
   // TAGS IN FLIGHT
+  // Reuse is decided at the handshake, because a message can wait in its
+  // FIFO for as long as its path is held, and a later check would take a
+  // tag freed meanwhile as a new request.
   ak_ingress_tags u_tags (
       .clk            (clk),
       .rst_n          (rst_n),
-      .lookup_tag     (lookup_tag),
-      .lookup_in_use  (lookup_in_use),
-      .take_valid     (tag_take_valid),
-      .set_valid      (tag_set_valid),
-      .set_tag        (tag_set_tag),
+      .req_take       (req_push),
+      .req_tag        (req_tag),
+      .req_in_use     (req_reused),
+      .rwd_take       (rwd_push && !discarding_q),
+      .rwd_tag        (rwd_tag),
+      .rwd_in_use     (rwd_reused),
       .ndr_clear_valid(tag_free.ndr_valid),
       .ndr_clear_tag  (tag_free.ndr_tag),
       .drs_clear_valid(tag_free.drs_valid),
@@ -446,11 +451,6 @@ module ak_host_ingress
       .in_ready            (validate_ready),
       .in_message          (decoded),
       .in_data             (decoded_data),
-      .lookup_tag          (lookup_tag),
-      .lookup_in_use       (lookup_in_use),
-      .tag_take_valid      (tag_take_valid),
-      .tag_set_valid       (tag_set_valid),
-      .tag_set_tag         (tag_set_tag),
       .queue_push_valid    (queue_push_valid),
       .queue_push_writeback(queue_push_writeback),
       .queue_push          (queue_push),

@@ -18,6 +18,7 @@ package ak_ingress_pkg;
   // Every inbound message, Req and RwD alike, once it leaves its FIFO
   typedef struct packed {
     logic                     is_rwd;
+    logic                     reused;     // tag was in flight at the handshake
     logic                     writeback;  // from a writeback queue
     ticket_t                  ticket;     // writebacks only
     logic [OpcodeWidth-1:0]   opcode;
@@ -31,6 +32,7 @@ package ak_ingress_pkg;
 
   // Req FIFO word
   typedef struct packed {
+    logic                     reused;
     logic [OpcodeWidth-1:0]   opcode;
     logic [HostTagWidth-1:0]  tag;
     logic [HostAddrWidth-1:0] addr;
@@ -38,6 +40,7 @@ package ak_ingress_pkg;
 
   // RwD header as it arrives
   typedef struct packed {
+    logic                     reused;
     logic [OpcodeWidth-1:0]   opcode;
     logic [HostTagWidth-1:0]  tag;
     logic [HostAddrWidth-1:0] addr;

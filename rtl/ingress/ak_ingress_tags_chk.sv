@@ -9,11 +9,12 @@ module ak_ingress_tags_chk
     input logic [     HostTagWidth-1:0] ndr_release_tag,
     input logic                         drs_release,
     input logic [     HostTagWidth-1:0] drs_release_tag,
-    input logic [     HostTagWidth-1:0] lookup_tag,
-    input logic                         lookup_in_use,
-    input logic                         take_valid,
-    input logic                         set_valid,
-    input logic [     HostTagWidth-1:0] set_tag,
+    input logic                         req_take,
+    input logic [     HostTagWidth-1:0] req_tag,
+    input logic                         req_in_use,
+    input logic                         rwd_take,
+    input logic [     HostTagWidth-1:0] rwd_tag,
+    input logic                         rwd_in_use,
     input logic                         ndr_clear_valid,
     input logic [     HostTagWidth-1:0] ndr_clear_tag,
     input logic                         drs_clear_valid,
@@ -28,33 +29,52 @@ module ak_ingress_tags_chk
 
   // The function reads the bitmap directly, so its results are taken into
   // nets that the assertions sample.
-  logic                    lookup_known;
-  logic                    lookup_expected;
-  logic                    set_tag_in_flight;
+  logic                    req_known;
+  logic                    rwd_known;
+  logic                    req_expected;
+  logic                    rwd_expected;
   logic                    ndr_tag_in_flight;
   logic                    drs_tag_in_flight;
-  logic [HostTagWidth-1:0] set_tag_q;
-  logic                    set_tag_q_in_flight;
+  logic                    req_take_q;
+  logic                    rwd_take_q;
+  logic [HostTagWidth-1:0] req_tag_q;
+  logic [HostTagWidth-1:0] rwd_tag_q;
+  logic                    req_tag_q_marked;
+  logic                    rwd_tag_q_marked;
 
   always_ff @(posedge clk) begin
-    set_tag_q <= set_tag;
+    if (!rst_n) begin
+      req_take_q <= 1'b0;
+      rwd_take_q <= 1'b0;
+    end else begin
+      req_take_q <= req_take;
+      rwd_take_q <= rwd_take;
+    end
   end
 
-  assign lookup_known        = !$isunknown(lookup_tag);
-  assign lookup_expected     = in_flight(lookup_tag);
-  assign set_tag_in_flight   = in_flight(set_tag);
-  assign ndr_tag_in_flight   = in_flight(ndr_clear_tag);
-  assign drs_tag_in_flight   = in_flight(drs_clear_tag);
-  assign set_tag_q_in_flight = in_flight(set_tag_q);
+  always_ff @(posedge clk) begin
+    req_tag_q <= req_tag;
+    rwd_tag_q <= rwd_tag;
+  end
 
-  a_lookup_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_known |-> lookup_in_use == lookup_expected)
-  else $error("ak_ingress_tags: lookup disagrees with the tags in flight");
+  assign req_known         = !$isunknown(req_tag);
+  assign rwd_known         = !$isunknown({rwd_tag, req_take, req_tag});
+  assign req_expected      = in_flight(req_tag);
+  assign rwd_expected      = in_flight(rwd_tag) || (req_take && req_tag == rwd_tag);
+  assign ndr_tag_in_flight = in_flight(ndr_clear_tag);
+  assign drs_tag_in_flight = in_flight(drs_clear_tag);
+  assign req_tag_q_marked  = in_use[req_tag_q];
+  assign rwd_tag_q_marked  = in_use[rwd_tag_q];
 
-  a_set_free_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) set_valid |-> !set_tag_in_flight)
-  else $error("ak_ingress_tags: tag taken while in flight");
+  // LOOKUP
+  // Of a Req and an RwD with one tag in one cycle, the RwD is the reuse.
+  a_req_lookup_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) req_known |-> req_in_use == req_expected)
+  else $error("ak_ingress_tags: Req lookup disagrees with the tags in flight");
+
+  a_rwd_lookup_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) rwd_known |-> rwd_in_use == rwd_expected)
+  else $error("ak_ingress_tags: RwD lookup disagrees with the tags in flight");
 
   a_ndr_clear_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) ndr_clear_valid |-> ndr_tag_in_flight)
@@ -69,21 +89,19 @@ module ak_ingress_tags_chk
       ndr_clear_valid && drs_clear_valid |-> ndr_clear_tag != drs_clear_tag)
   else $error("ak_ingress_tags: one tag released on NDR and DRS together");
 
-  // The bitmap takes the tag of every message that leaves the checks. That
-  // is only safe while the lookup names the same tag, so the set is exactly
-  // the taken message with a free tag.
-  a_take_names_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      set_valid == (take_valid && !lookup_in_use) && (!take_valid || set_tag == lookup_tag))
-  else $error("ak_ingress_tags: set disagrees with the taken message and its lookup");
+  // A taken tag is marked in the next cycle, whether it was free or the
+  // message is a reuse, because a set wins over a release.
+  a_req_take_sticks :
+  assert property (@(posedge clk) disable iff (!rst_n) req_take_q |-> req_tag_q_marked)
+  else $error("ak_ingress_tags: Req tag not marked in flight after its handshake");
 
-  a_set_sticks :
-  assert property (@(posedge clk) disable iff (!rst_n) set_valid |=> set_tag_q_in_flight)
-  else $error("ak_ingress_tags: taken tag not marked in flight");
+  a_rwd_take_sticks :
+  assert property (@(posedge clk) disable iff (!rst_n) rwd_take_q |-> rwd_tag_q_marked)
+  else $error("ak_ingress_tags: RwD tag not marked in flight after its handshake");
 
   // RELEASE TIMING
-  // Every release that does not meet a set of its tag is registered, and the
-  // bitmap bit is clear one cycle later unless the tag was taken again.
+  // The bitmap bit of every release is clear two cycles after it unless a
+  // handshake took the tag again in between.
   logic                    ndr_expected_q;
   logic [HostTagWidth-1:0] ndr_expected_tag_q;
   logic                    drs_expected_q;
@@ -93,6 +111,16 @@ module ak_ingress_tags_chk
   logic                    drs_landed_q;
   logic [HostTagWidth-1:0] drs_landed_tag_q;
 
+  function automatic logic taken_now(input logic [HostTagWidth-1:0] tag);
+    return (req_take && req_tag == tag) || (rwd_take && rwd_tag == tag);
+  endfunction
+
+  logic ndr_expected_taken;
+  logic drs_expected_taken;
+
+  assign ndr_expected_taken = taken_now(ndr_expected_tag_q);
+  assign drs_expected_taken = taken_now(drs_expected_tag_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ndr_expected_q <= 1'b0;
@@ -100,10 +128,10 @@ module ak_ingress_tags_chk
       ndr_landed_q   <= 1'b0;
       drs_landed_q   <= 1'b0;
     end else begin
-      ndr_expected_q <= ndr_clear_valid && !(set_valid && set_tag == ndr_clear_tag);
-      drs_expected_q <= drs_clear_valid && !(set_valid && set_tag == drs_clear_tag);
-      ndr_landed_q   <= ndr_expected_q && !(set_valid && set_tag == ndr_expected_tag_q);
-      drs_landed_q   <= drs_expected_q && !(set_valid && set_tag == drs_expected_tag_q);
+      ndr_expected_q <= ndr_clear_valid;
+      drs_expected_q <= drs_clear_valid;
+      ndr_landed_q   <= ndr_expected_q && !ndr_expected_taken;
+      drs_landed_q   <= drs_expected_q && !drs_expected_taken;
     end
   end
 
@@ -113,16 +141,6 @@ module ak_ingress_tags_chk
     ndr_landed_tag_q   <= ndr_expected_tag_q;
     drs_landed_tag_q   <= drs_expected_tag_q;
   end
-
-  a_ndr_release_registered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ndr_release == ndr_expected_q && (!ndr_release || ndr_release_tag == ndr_expected_tag_q))
-  else $error("ak_ingress_tags: NDR release not registered");
-
-  a_drs_release_registered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      drs_release == drs_expected_q && (!drs_release || drs_release_tag == drs_expected_tag_q))
-  else $error("ak_ingress_tags: DRS release not registered");
 
   a_ndr_release_lands :
   assert property (@(posedge clk) disable iff (!rst_n) ndr_landed_q |-> !in_use[ndr_landed_tag_q])

@@ -1,4 +1,4 @@
-// Tag check, verdict, and the hand-off to the allocation queues or the error answer.
+// Verdict on each message and its hand-off to the allocation queues or the error answer.
 module ak_ingress_validate
   import ak_pkg::*;
   import ak_ingress_pkg::*;
@@ -11,13 +11,6 @@ module ak_ingress_validate
     output logic                     in_ready,
     input  decoded_t                 in_message,
     input  logic     [LineWidth-1:0] in_data,
-
-    // TAG BITMAP
-    output logic [HostTagWidth-1:0] lookup_tag,
-    input  logic                    lookup_in_use,
-    output logic                    tag_take_valid,
-    output logic                    tag_set_valid,
-    output logic [HostTagWidth-1:0] tag_set_tag,
 
     // ALLOCATION QUEUES
     output logic       queue_push_valid,
@@ -55,8 +48,6 @@ module ak_ingress_validate
   logic       leave;
 
   // VERDICT
-  assign lookup_tag = in_message.header.tag;
-
   always_comb begin
     alloc.source = SOURCE;
     alloc.tag = in_message.header.tag;
@@ -75,7 +66,7 @@ module ak_ingress_validate
     report.code = in_message.code;
     report.tag  = in_message.header.tag;
     report.addr = in_message.header.addr;
-    if (lookup_in_use) begin
+    if (in_message.header.reused) begin
       action = ActDrop;
       report.rsp = 1'b0;
       report.log = 1'b1;
@@ -100,12 +91,6 @@ module ak_ingress_validate
   // only when its queue could take every message on its path.
   assign load = in_valid && in_ready;
   assign in_ready = !report_valid_q || leave;
-
-  // The tag is taken as the message leaves the checks, before its response
-  // can exist, so no release can overtake it.
-  assign tag_take_valid = load;
-  assign tag_set_valid = load && !lookup_in_use;
-  assign tag_set_tag = in_message.header.tag;
 
   // HAND-OFF
   assign queue_push_valid = load && (action == ActAlloc);
