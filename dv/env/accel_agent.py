@@ -307,6 +307,7 @@ class AccelAgent:
         self.model_tags = {}  # model tag -> tag on the commit monitor
         self.serial = 0
         self.touched = set()  # lines any transfer addressed
+        self.dropped = False  # transfers dropped for a reset that has not begun
         self.forget()
 
     def forget(self):
@@ -552,10 +553,10 @@ class AccelAgent:
             # see the next beat. They are sampled at the falling edge instead,
             # for the handshake of the rising edge that follows.
             await FallingEdge(clock)
-            if not self.env.in_reset:
+            if not self.env.in_reset and not self.dropped:
                 self.sample(self.env.cycle + 1)
             await RisingEdge(clock)
-            if self.env.in_reset:
+            if self.env.in_reset or self.dropped:
                 self.last_progress = self.env.cycle
                 continue
             self.clock(self.env.cycle)
@@ -1068,13 +1069,22 @@ class AccelEnv(DcohEnv):
         return super().quiet() and self.accel.idle()
 
     def forget_in_flight(self):
+        """Drops every transfer ahead of a reset that starts in the same step.
+        Until the reset ends the port's handshakes belong to dropped
+        transfers, so they are not sampled."""
         super().forget_in_flight()
         self.accel.forget()
+        self.accel.dropped = True
 
     async def reset(self, cycles=8, check=True):
         self.accel.enabled = False
         self.accel.disabled_cycle = self.cycle
         await super().reset(cycles, check)
+        # Beats taken by the sinks up to the edge that started the reset
+        # are still queued. No transfer owes them.
+        for sink in (self.accel.b_sink, self.accel.r_sink):
+            sink.clear()
+        self.accel.dropped = False
 
     async def enable(self):
         self.accel.enabled = True
