@@ -65,6 +65,16 @@ Request flow
    retires once it is chain head, its response has been handed to egress and
    its own write response has returned. Its successor then becomes head.
 
+Each host port of ingress has four input FIFOs of 16 entries: requests and
+writebacks on Req, and requests and writebacks on RwD. Each FIFO has its own
+credit counter (``ak_credit_rx``), which returns a credit when a message or
+beat leaves that FIFO. We keep writebacks on credits of their own because
+requests can wait in their FIFO for tracker entries, for instance as lock
+waiters of a flipping page, and a shared pool would then hold back the
+writeback that the flip's recall waits for. Ready on Req and RwD is taken
+from the FIFO of the class offered, so the path from the opcode input to
+ready is combinational.
+
 Ordering
 --------
 

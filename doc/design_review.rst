@@ -13,7 +13,7 @@ covers the case. Every test named there runs in CI (``make test``).
 Later findings are in the same table. B1 to B4 come from a review of the
 registered bias answer (one added cycle between the bias cache and the
 tracker's link stage), made before its RTL was written by a reader who had only
-the specification and a one-page note of the stage. G1 to G11 are gaps found in
+the specification and a one-page note of the stage. G1 to G12 are gaps found in
 the built design by tests and probes.
 
 .. list-table::
@@ -374,3 +374,18 @@ the built design by tests and probes.
      - The tag bitmap is looked up and set at the inbound handshake, and the
        verdict travels with the message through its FIFO.
      - ``test_bad_input.test_reuse_waiting_in_ingress`` (1H).
+   * - G12
+     - Requests and writebacks of a host shared the 16 credits of its RwD
+       channel. Atomics waiting on the lock of a flipping page filled the
+       lane's quota, and those behind them in the RwD input FIFO held every
+       credit, so the host could not send its ``WR_EVICT`` of a line of that
+       page. The host must not answer the flip's ``INV`` of the line ahead of
+       the ``WR_EVICT``, so the snoop timed out and the line was written with
+       poison while its writeback was lost. The 2H page bias tests at 64
+       entries saw it in random traffic.
+     - High
+     - Req and RwD return writeback credits (``EVICT``, ``WR_EVICT``) apart
+       from request credits, 16 of each class, each class with its own input
+       FIFO, so a writeback never waits for a credit behind requests.
+     - ``test_page_bias.test_writeback_behind_own_waiters`` (1H and 2H, full
+       and 64-tracker size).

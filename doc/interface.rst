@@ -52,7 +52,8 @@ Direction is seen from the block.
    "", "``hN_req_opcode``", "in", "4", "opcode"
    "", "``hN_req_tag``", "in", "10", "host tag"
    "", "``hN_req_addr``", "in", "52", "host physical byte address"
-   "", "``hN_req_credit``", "out", "1", "credit return pulse"
+   "", "``hN_req_credit``", "out", "1", "request credit return pulse"
+   "", "``hN_req_wb_credit``", "out", "1", "writeback credit return pulse (``EVICT``)"
    "RwD", "``hN_rwd_valid``", "in", "1", "beat valid"
    "", "``hN_rwd_ready``", "out", "1", "block ready"
    "", "``hN_rwd_opcode``", "in", "4", "opcode"
@@ -63,7 +64,8 @@ Direction is seen from the block.
    "", "``hN_rwd_data``", "in", "512", "line data or atomic operands"
    "", "``hN_rwd_poison``", "in", "1", "data poisoned"
    "", "``hN_rwd_last``", "in", "1", "last beat of the message"
-   "", "``hN_rwd_credit``", "out", "1", "credit return pulse"
+   "", "``hN_rwd_credit``", "out", "1", "request credit return pulse"
+   "", "``hN_rwd_wb_credit``", "out", "1", "writeback credit return pulse (``WR_EVICT``)"
    "BIRsp", "``hN_birsp_valid``", "in", "1", "snoop response valid"
    "", "``hN_birsp_ready``", "out", "1", "block ready"
    "", "``hN_birsp_tag``", "in", "8", "snoop tag"
@@ -157,15 +159,24 @@ low. On top of the handshake every channel is credited.
 - The sender may start a transfer only while it holds a credit, and each
   transfer uses one. Credits come back as one-cycle pulses on the channel's
   ``credit`` signal, at most one per cycle.
+- Req and RwD each have two credit classes. Writebacks (``EVICT`` on Req,
+  ``WR_EVICT`` on RwD) use the writeback class, returned on
+  ``hN_req_wb_credit`` and ``hN_rwd_wb_credit``. Every other message uses the
+  request class, returned on ``hN_req_credit`` and ``hN_rwd_credit``. Each
+  class has its own input FIFO, and requests cannot use writeback credits, so
+  a writeback never waits for a credit behind requests. BIRsp has one class.
 - Inbound channels (Req, RwD, BIRsp): the block owes the host 16 credits per
-  channel after reset. It returns them one per cycle once ``STATUS.INIT_DONE``
-  and ``CTRL.ENABLE`` are both set. Afterwards it returns one credit for every
-  message (every beat on RwD) that leaves its input FIFO.
+  class and channel after reset. It returns them one per cycle and class once
+  ``STATUS.INIT_DONE`` and ``CTRL.ENABLE`` are both set. Afterwards it returns
+  one credit of a class for every message (every beat on RwD) that leaves the
+  input FIFO of that class.
 - Inbound ready is high whenever the block is out of reset, initialized and
-  enabled, because each input FIFO holds exactly the owed credits. A host that
-  respects credits therefore never sees ready low in that state. A host that
-  sends without a credit breaks the protocol. The block then holds ready low
-  while the FIFO is full and loses no message, but no response bound applies.
+  enabled, because each input FIFO holds exactly the owed credits of its
+  class. On Req and RwD, ready follows the class of the message offered. A
+  host that respects credits therefore never sees ready low in that state. A
+  host that sends a message without a credit of its class breaks the
+  protocol. The block then holds ready low while that class's FIFO is full and
+  loses no message, but no response bound applies.
 - Clearing ``CTRL.ENABLE`` stops credit returns only. Credits already held by
   the host stay valid and their messages are accepted. Credits that fall due
   while disabled are returned once ``ENABLE`` is set again.
@@ -555,10 +566,13 @@ Snoop protocol
 Writebacks
 ~~~~~~~~~~
 
-- ``WR_EVICT`` and ``EVICT`` use a writeback queue of their own in ingress and
-  are exempt from page locks. When they need a tracker entry they take it
-  from the host's writeback reserve, never from the quota or the general
-  pool, so they never wait behind requests.
+- ``WR_EVICT`` and ``EVICT`` use writeback credits and a writeback queue of
+  their own in ingress, and are exempt from page locks. When they need a
+  tracker entry they take it from the host's writeback reserve, never from
+  the quota or the general pool, so they never wait behind requests. Requests
+  that wait in ingress for tracker entries hold only request credits, and a
+  host can always send a writeback on a writeback credit (Handshake and
+  credits).
 - Ingress passes a BIRsp from host h on to the snoop engine only after every
   ``EVICT`` and ``WR_EVICT`` that h's port accepted before it, or in the same
   cycle, has left ingress. An ``EVICT`` leaves when it is allocated. A
@@ -670,6 +684,9 @@ testbench's host agent keeps them.
 - A host answers ``INV`` from its cache state at once, with ``RspIDirty`` and
   the line if it holds the line modified and with ``RspI`` otherwise (also
   when it holds nothing). It never waits on its own requests.
+- A host sends a writeback once it holds a writeback credit, even while its
+  own requests wait for request credits. Those requests may be waiting for a
+  flip that recalls the line being written back.
 - A host answers ``INV_SET`` after it has sent ``WR_EVICT`` for every modified
   line of the set. Clean lines of the set are dropped silently. The answer is
   ``RspI`` and carries no data.
@@ -1051,7 +1068,7 @@ another tag.
    "reserved atomic op or size, 128-bit non-``CAS``, misaligned offset", "``ERR(AtomicForm)``", "``ElogAtomicForm``"
    "address outside every window of the host", "``ERR(Window)``", "``ElogWindow``"
    "tag in flight", "dropped, no response", "``ElogTagReuse``"
-   "RwD beat with ``last`` = 0", "this beat and every beat up to and including the next with ``last`` = 1 are dropped, ``ERR(BeatCount)`` for the first beat's tag, one credit per beat", "``ElogBeatCount``"
+   "RwD beat with ``last`` = 0", "this beat and every beat up to and including the next with ``last`` = 1 are dropped, ``ERR(BeatCount)`` for the first beat's tag, one credit per beat in the first beat's credit class", "``ElogBeatCount``"
    "poisoned ``WR`` data", "line written poisoned, ``ERR(Poison)``", "``ElogWritePoison``"
    "poisoned ``WR_EVICT`` data", "line written or merged poisoned, ``ERR(Poison)``, but a stale one is discarded and answered ``CMP``", "``ElogWritePoison``"
    "poisoned atomic operand", "nothing executed or written, ``ERR(Poison)``", "``ElogWritePoison``"

@@ -46,9 +46,12 @@ its own parts. The checks of the testbench's own models and files derive from
   tracker's commit monitor, so final memory is the serial application of the
   committed requests.
 - One host agent per port drives Req, RwD and BIRsp with credits and takes
-  NDR, DRS and BISnp with random ready and random credit return. It flags a
-  block that returns more credits than it owes, sends without a credit or
-  holds inbound ready low while enabled. Its cache model keeps each line in
+  NDR, DRS and BISnp with random ready and random credit return. It counts
+  the request and writeback credits of Req and RwD apart, sends ``EVICT`` and
+  ``WR_EVICT`` only on writeback credits, and lets a writeback go ahead of
+  queued requests that have no credit. It flags a block that returns more
+  credits of a class than it owes, sends without a credit or holds inbound
+  ready low while enabled. Its cache model keeps each line in
   I, S, E or M, obeys the host obligations of the specification, answers
   snoops after a configurable delay (none by default, 200 cycles in the
   latency test) or never, and flags any memory write to a line that a host
@@ -95,6 +98,7 @@ Tests
    "", "``test_shared_window_contention``", "2H", "both hosts on a few shared lines, same-cycle pairs ordered lane 0 first"
    "", "``test_two_host_faults_isolated``", "2H", "1% faults from host 1 with host 0 traffic checked"
    "``test_bad_input``", "``test_each_fault_alone``", "1H", "every ingress fault of the bad-input table alone, with a good read behind it"
+   "", "``test_malformed_writeback``", "1H", "a ``WR_EVICT`` of up to 33 beats with ``last`` low on the first is answered ``ERR(BeatCount)``, every beat on a writeback credit"
    "", "``test_unexpected_snoop_response``", "1H", "BIRsp with no snoop outstanding is logged and its credit returned"
    "", "``test_containment``", "1H", "``CONTAIN_MASK`` contains a source, ``ERR(Contained)``, interrupt, release"
    "", "``test_faults_mixed_in_random_traffic``", "1H", "1% faults in random traffic, every fault in the log"
@@ -174,7 +178,7 @@ Requirements and review cases
    "S3, cacheable read missing the bias cache", "``test_page_bias.test_s3_flip_while_read_waits_for_fill``"
    "S4, stale writeback after a timeout", "``test_review.test_s4_stale_writeback_discarded``"
    "S5, page locked until its last waiter is linked", "``test_page_bias.test_s5_waiters_stay_ahead``"
-   "writeback of a line of a flipping page while the host's own lock waiters hold its RwD credits", "``test_page_bias.test_writeback_behind_own_waiters``"
+   "writeback of a line of a flipping page while the host's own lock waiters hold every RwD request credit", "``test_page_bias.test_writeback_behind_own_waiters``"
    "S6, ``EVICT`` meeting a head without final data", "``test_review.test_s6_evict_meets_active_entry``"
    "R2 to R5", "``test_review`` (one test each)"
    "R1, atomic on a held line of a flipping page", "``test_page_bias.test_r1_atomic_on_held_line_of_flipping_page``"

@@ -22,6 +22,7 @@ from .env import (
     SHARED_WINDOW_MB,
     idle_accelerator,
 )
+from .host_agent import CREDIT_POOLS, CREDIT_RETURNS, credit_pool
 from .memory_agent import MemoryChannel, MemoryStore, one_byte
 from .registers import Registers
 from .signals import Port, bit, value_of
@@ -29,9 +30,9 @@ from .signals import Port, bit, value_of
 INBOUND = ("req", "rwd", "birsp")
 OUTBOUND = ("ndr", "drs", "bisnp")
 FIELDS = {
-    "req": ["valid", "ready", "opcode", "tag", "addr", "credit"],
+    "req": ["valid", "ready", "opcode", "tag", "addr", "credit", "wb_credit"],
     "rwd": ["valid", "ready", "opcode", "tag", "addr", "amo_op", "amo_size",
-            "data", "poison", "last", "credit"],
+            "data", "poison", "last", "credit", "wb_credit"],
     "birsp": ["valid", "ready", "tag", "state", "data", "poison", "credit"],
     "ndr": ["valid", "ready", "opcode", "tag", "err_code", "credit"],
     "drs": ["valid", "ready", "tag", "data", "poison", "state", "credit"],
@@ -318,7 +319,7 @@ class DirectedHost:
     def reset_state(self):
         self.queues = {ch: deque() for ch in INBOUND}
         self.driving = {ch: None for ch in INBOUND}
-        self.credits = {ch: 0 for ch in INBOUND}
+        self.credits = {pool: 0 for pool in CREDIT_POOLS}
         self.granted = {ch: 0 for ch in OUTBOUND}
         self.to_grant = {ch: OUTBOUND_BUFFER for ch in OUTBOUND}
         self.ready = {ch: 0 for ch in OUTBOUND}
@@ -452,10 +453,11 @@ class DirectedHost:
     def _sample_inbound(self, cycle):
         for ch in INBOUND:
             port = self.ports[ch]
-            if bit(port["credit"]):
-                self.credits[ch] += 1
-                if self.credits[ch] > spec.INBOUND_CREDITS:
-                    self.error(f"{ch}: block returned more than {spec.INBOUND_CREDITS} credits")
+            for pool, name in CREDIT_RETURNS[ch]:
+                if bit(port[name]):
+                    self.credits[pool] += 1
+                    if self.credits[pool] > spec.INBOUND_CREDITS:
+                        self.error(f"{pool}: block returned more than {spec.INBOUND_CREDITS} credits")
             item = self.driving[ch]
             if item is None:
                 continue
@@ -466,7 +468,7 @@ class DirectedHost:
                     # A message driven before any credit uses the first credit returned
                     if not self.bench.enabled:
                         self.error(f"{ch}: message taken before the block was enabled")
-                    self.credits[ch] -= 1
+                    self.credits[self._pool(ch, item)] -= 1
                 if isinstance(item, SnoopAnswer) and item.snoop is not None:
                     item.snoop.answered_cycle = cycle
             elif self.expect_ready and not item.forced:
@@ -522,17 +524,31 @@ class DirectedHost:
                 continue
             port = self.ports[ch]
             queue = self.queues[ch]
-            start = queue and self.credits[ch] > 0
-            if start and ch == "birsp":
-                start = all(writeback.accept_cycle >= 0 for writeback in queue[0].after)
-            if not start:
+            item = self._next_item(ch)
+            if item is None:
                 port.drive("valid", 0)
                 continue
-            item = queue.popleft()
-            self.credits[ch] -= 1
+            queue.remove(item)
+            self.credits[self._pool(ch, item)] -= 1
             self.driving[ch] = item
             self._drive_payload(ch, item)
             port.drive("valid", 1)
+
+    @staticmethod
+    def _pool(ch, item):
+        return ch if ch == "birsp" else credit_pool(ch, item.opcode)
+
+    def _next_item(self, ch):
+        """The queue head while its credit class holds a credit, otherwise the
+        first message of a class that does, so a writeback never waits for a
+        credit behind requests."""
+        queue = self.queues[ch]
+        if not queue:
+            return None
+        if ch == "birsp":
+            ready = self.credits[ch] > 0 and all(writeback.accept_cycle >= 0 for writeback in queue[0].after)
+            return queue[0] if ready else None
+        return next((item for item in queue if self.credits[self._pool(ch, item)] > 0), None)
 
     def _drive_payload(self, ch, item):
         port = self.ports[ch]

@@ -164,6 +164,7 @@ class DcohEnv:
         for host in range(self.hosts):
             for ch in ("req", "rwd", "birsp"):
                 names += [f"h{host}_{ch}_ready", f"h{host}_{ch}_credit"]
+            names += [f"h{host}_{ch}_wb_credit" for ch in ("req", "rwd")]
             for ch in ("ndr", "drs", "bisnp"):
                 names.append(f"h{host}_{ch}_valid")
         for channel in (0, 1):

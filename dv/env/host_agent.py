@@ -17,7 +17,7 @@ INBOUND = ("req", "rwd", "birsp")
 OUTBOUND = ("ndr", "drs", "bisnp")
 
 FIELDS = {
-    "req": ["valid", "ready", "opcode", "tag", "addr", "credit"],
+    "req": ["valid", "ready", "opcode", "tag", "addr", "credit", "wb_credit"],
     "rwd": [
         "valid",
         "ready",
@@ -30,12 +30,31 @@ FIELDS = {
         "poison",
         "last",
         "credit",
+        "wb_credit",
     ],
     "birsp": ["valid", "ready", "tag", "state", "data", "poison", "credit"],
     "ndr": ["valid", "ready", "opcode", "tag", "err_code", "credit"],
     "drs": ["valid", "ready", "tag", "data", "poison", "state", "credit"],
     "bisnp": ["valid", "ready", "opcode", "tag", "addr", "credit"],
 }
+
+# Credit classes. Req and RwD return request and writeback credits apart, and
+# EVICT and WR_EVICT (every beat of it) use the writeback class.
+WRITEBACK_OPCODES = {"req": spec.OP_EVICT, "rwd": spec.OP_WR_EVICT}
+CREDIT_POOLS = ("req", "req_wb", "rwd", "rwd_wb", "birsp")
+CREDIT_RETURNS = {
+    "req": (("req", "credit"), ("req_wb", "wb_credit")),
+    "rwd": (("rwd", "credit"), ("rwd_wb", "wb_credit")),
+    "birsp": (("birsp", "credit"),),
+}
+
+
+def credit_pool(channel, opcode):
+    """Credit class of a message: its channel's writeback class or the channel itself."""
+    if opcode is not None and WRITEBACK_OPCODES.get(channel) == opcode:
+        return f"{channel}_wb"
+    return channel
+
 
 # The snoop timer starts when egress takes the snoop, a few cycles before the
 # host sees it, so a silent snoop's poison write may come this much earlier.
@@ -144,7 +163,7 @@ class HostAgent:
         self.cache.clear()
         self.queues = {ch: deque() for ch in INBOUND}
         self.driving = {ch: None for ch in INBOUND}
-        self.credits = {ch: 0 for ch in INBOUND}
+        self.credits = {pool: 0 for pool in CREDIT_POOLS}
         self.granted = {ch: 0 for ch in OUTBOUND}  # credits returned minus messages
         self.to_grant = {ch: self.config.buffer_depth[ch] for ch in OUTBOUND}
         self.ready = {ch: 0 for ch in OUTBOUND}
@@ -291,10 +310,13 @@ class HostAgent:
     def _sample_inbound(self, cycle):
         for ch in INBOUND:
             port = self.ports[ch]
-            if bit(port["credit"]):
-                self.credits[ch] += 1
-                if self.credits[ch] > spec.INBOUND_CREDITS:
-                    self.env.error(f"h{self.host} {ch}: block returned more than {spec.INBOUND_CREDITS} credits")
+            for pool, name in CREDIT_RETURNS[ch]:
+                if bit(port[name]):
+                    self.credits[pool] += 1
+                    if self.credits[pool] > spec.INBOUND_CREDITS:
+                        self.env.error(
+                            f"h{self.host} {pool}: block returned more than {spec.INBOUND_CREDITS} credits"
+                        )
             item = self.driving[ch]
             if item is None:
                 continue
@@ -522,9 +544,9 @@ class HostAgent:
         """Writebacks that the answer must follow. An INV answer waits only
         for a writeback of its own line, which would otherwise reach the block
         after the answer and be discarded as stale. Every other INV is
-        answered at once, because the host never waits on its own requests,
-        and a writeback may wait for a credit behind them. An INV_SET answer
-        follows every writeback sent before it."""
+        answered at once, because the host never waits on its own requests.
+        A writeback has credits of its own, so it never waits behind them
+        either. An INV_SET answer follows every writeback sent before it."""
         if snoop.opcode != spec.SNP_INV or snoop.line is None:
             return set(self.unsent)
         return {key for key, request in self.unsent.items() if self.dpa_line(request.addr) == snoop.line}
@@ -671,16 +693,13 @@ class HostAgent:
             if self.driving[ch] is not None:
                 continue
             queue = self.queues[ch]
-            start = (
-                queue
-                and self.credits[ch] > 0
-                and (ch == "birsp" or self.rng.random() < self.config.send_probability)
-            )
+            pool = self._next_pool(ch)
+            start = pool is not None and (ch == "birsp" or self.rng.random() < self.config.send_probability)
             if not start:
                 port.drive("valid", 0)
                 continue
             item = queue.popleft()
-            self.credits[ch] -= 1
+            self.credits[pool] -= 1
             self.driving[ch] = item
             port.drive("valid", 1)
             if ch == "birsp":
@@ -699,6 +718,31 @@ class HostAgent:
                 port.drive("data", request.data)
                 port.drive("poison", int(request.poison))
                 port.drive("last", item.last)
+
+    def _next_pool(self, ch):
+        """Credit class of the next beat to send, or None while there is none.
+        The queue keeps its order while the head's class holds a credit.
+        Otherwise the first message of the other class goes ahead, whole, so
+        a writeback never waits for a credit behind requests."""
+        queue = self.queues[ch]
+        if not queue:
+            return None
+        if ch == "birsp":
+            return ch if self.credits[ch] > 0 else None
+        head = credit_pool(ch, queue[0].request.opcode)
+        if self.credits[head] > 0:
+            return head
+        if not queue[0].first:
+            return None
+        for index, beat in enumerate(queue):
+            pool = credit_pool(ch, beat.request.opcode)
+            if beat.first and pool != head and self.credits[pool] > 0:
+                beats = [item for item in list(queue)[index:] if item.request is beat.request]
+                for item in beats:
+                    queue.remove(item)
+                queue.extendleft(reversed(beats))
+                return pool
+        return None
 
     def drive_reset(self):
         """Quiet inbound valids and clear credits while the block is in reset."""

@@ -1113,9 +1113,16 @@ class test_reset_mid_traffic(AcceptanceTest):
         run.report()
         coverage.sample_stress("reset_traffic")
 
-        # Entries for the reset to clear
+        # Entries for the reset to clear. The window faults may queue behind
+        # requests that wait for tracker entries, so their answers are awaited.
+        faults = []
         for host in range(env.hosts):
-            env.send(Request(host, "req", spec.OP_RD, env.free_tag(host), run.outside_address(host), note="window"))
+            fault = Request(host, "req", spec.OP_RD, env.free_tag(host), run.outside_address(host), note="window")
+            env.send(fault)
+            faults.append(fault)
+        sent_cycle = env.cycle
+        await answered(env, faults)
+        env.log.info("window faults answered %d cycles after they were queued", env.cycle - sent_cycle)
         await ClockCycles(dut.clk, 64)
         status = await registers.read(spec.REG_ELOG_STATUS)
         if status & ELOG_HELD_MASK == 0:

@@ -48,6 +48,33 @@ class test_each_fault_alone(DcohBaseTest):
 
 
 @pyuvm.test()
+class test_malformed_writeback(DcohBaseTest):
+    """A WR_EVICT whose first beat has last low is answered ERR(BeatCount), and
+    all its beats, discarded ones included, use and return writeback credits.
+    The longest one has more beats than the class has credits."""
+
+    watchdog_cycles = 60_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        agent = env.host[0]
+        for extra_beats in (1, 3, 2 * spec.INBOUND_CREDITS):
+            line = env.rng.randrange(4096)
+            req = traffic.faulty(env, env.rng, 0, line, "beat_count")
+            req.opcode = spec.OP_WR_EVICT
+            req.extra_beats = extra_beats
+            env.send(req)
+            env.send(traffic.read(env, 0, line))
+            await env.wait_quiet()
+            for pool in ("rwd", "rwd_wb"):
+                if agent.credits[pool] != spec.INBOUND_CREDITS:
+                    env.error(f"h0 holds {agent.credits[pool]} {pool} credits after a WR_EVICT "
+                              f"of {1 + extra_beats} beats")
+        await env.drain_log()
+        await env.finish("malformed_writeback")
+
+
+@pyuvm.test()
 class test_unexpected_snoop_response(DcohBaseTest):
     """A BIRsp while no snoop is outstanding is dropped, logged and its credit returned."""
 

@@ -857,8 +857,8 @@ class test_s5_waiters_stay_ahead(BiasTest):
 class test_writeback_behind_own_waiters(BiasTest):
     """Host 0 evicts a modified line of a page that flips to device bias,
     while its own atomics to other lines of the page wait on the page lock
-    and fill its lane's quota, and more of them hold every RwD credit. The
-    WR_EVICT must not wait behind those requests: it reaches the block ahead
+    and fill its lane's quota, and more of them hold every RwD request credit.
+    The WR_EVICT must not wait behind those requests: it reaches the block ahead
     of the host's answer to the flip's INV of the line, no snoop times out,
     and memory keeps the written-back data."""
 

@@ -72,6 +72,9 @@ class test_first_cycle_after_reset(DcohBaseTest):
                 for ch in ("req", "rwd", "birsp"):
                     if value_of(getattr(dut, f"h{host}_{ch}_ready")) or value_of(getattr(dut, f"h{host}_{ch}_credit")):
                         env.error(f"h{host} {ch} ready or credit high right after reset")
+                for ch in ("req", "rwd"):
+                    if value_of(getattr(dut, f"h{host}_{ch}_wb_credit")):
+                        env.error(f"h{host} {ch} writeback credit high right after reset")
                 for ch in ("ndr", "drs", "bisnp"):
                     if value_of(getattr(dut, f"h{host}_{ch}_valid")):
                         env.error(f"h{host} {ch} valid right after reset")

@@ -40,6 +40,8 @@ def closed_outputs(dut):
     for host in host_prefixes(dut):
         for channel in ("req", "rwd", "birsp"):
             names += [f"{host}_{channel}_ready", f"{host}_{channel}_credit"]
+        for channel in ("req", "rwd"):
+            names.append(f"{host}_{channel}_wb_credit")
         for channel in ("ndr", "drs", "bisnp"):
             names.append(f"{host}_{channel}_valid")
     for memory in ("m0", "m1"):

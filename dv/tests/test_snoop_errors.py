@@ -665,6 +665,8 @@ class test_host_driver_rules(ModelOnlyTest):
         expect(host.state(modified) == "I" and host.state(shared) == "I" and host.state(other) == "E",
                "INV_SET did not drop exactly the lines of its set")
         tick(bench, host, rwd_credit=1, birsp_credit=1)
+        expect(bench.dut.h0_rwd_valid.value == 0, "the writeback was sent on a request credit")
+        tick(bench, host, rwd_wb_credit=1)
         expect(bench.dut.h0_rwd_valid.value == 1 and bench.dut.h0_rwd_opcode.value == spec.OP_WR_EVICT
                and bench.dut.h0_rwd_data.value == 0xCD, "the modified line of the set was not written back")
         expect(bench.dut.h0_birsp_valid.value == 0, "the INV_SET answer left before the writeback")

@@ -20,6 +20,7 @@ module ak_host_ingress
     input  logic [ HostTagWidth-1:0] req_tag,
     input  logic [HostAddrWidth-1:0] req_addr,
     output logic                     req_credit,
+    output logic                     req_wb_credit,
 
     // RWD
     input  logic                     rwd_valid,
@@ -33,6 +34,7 @@ module ak_host_ingress
     input  logic                     rwd_poison,
     input  logic                     rwd_last,
     output logic                     rwd_credit,
+    output logic                     rwd_wb_credit,
 
     // BIRSP
     input  logic                     birsp_valid,
@@ -61,7 +63,7 @@ module ak_host_ingress
   localparam int unsigned PrivateIndex = (SOURCE == SrcHost1) ? 1 : 0;
 
   // Writebacks past their FIFOs, so that tickets never span more than their slots
-  localparam int unsigned TakenLimit = TicketSlots - ReqCredits - RwdCredits - 1;
+  localparam int unsigned TakenLimit = TicketSlots - ReqWritebackCredits - RwdWritebackCredits - 1;
 
   // Arbitration slots
   localparam int unsigned SlotReq = 0;
@@ -79,6 +81,8 @@ module ak_host_ingress
 
   localparam int unsigned ReqCountWidth = $clog2(ReqCredits + 1);
   localparam int unsigned RwdCountWidth = $clog2(RwdCredits + 1);
+  localparam int unsigned ReqWbCountWidth = $clog2(ReqWritebackCredits + 1);
+  localparam int unsigned RwdWbCountWidth = $clog2(RwdWritebackCredits + 1);
   localparam int unsigned RequestHeldWidth = $clog2(RequestDepth + 1);
   localparam int unsigned WritebackHeldWidth = $clog2(WritebackDepth + 1);
 
@@ -90,8 +94,10 @@ module ak_host_ingress
   logic                                         req_push;
   rwd_word_t                                    rwd_word;
   logic                                         rwd_is_writeback;
+  logic                                         rwd_class_writeback;
   logic                                         rwd_push;
   logic                                         discarding_q;
+  logic                                         discard_writeback_q;
   ticket_t                                      evict_ticket;
   ticket_t                                      wr_evict_ticket;
   req_writeback_word_t                          req_writeback_word;
@@ -109,8 +115,8 @@ module ak_host_ingress
 
   logic                [     ReqCountWidth-1:0] unused_req_count;
   logic                [     RwdCountWidth-1:0] unused_rwd_count;
-  logic                [     ReqCountWidth-1:0] unused_req_writeback_count;
-  logic                [     RwdCountWidth-1:0] unused_rwd_writeback_count;
+  logic                [   ReqWbCountWidth-1:0] unused_req_writeback_count;
+  logic                [   RwdWbCountWidth-1:0] unused_rwd_writeback_count;
   logic                [          NumSlots-1:0] unused_full;
   logic                [          NumSlots-1:0] unused_empty;
 
@@ -177,7 +183,10 @@ module ak_host_ingress
   assign req_word.tag = req_tag;
   assign req_word.addr = req_addr;
   assign req_is_writeback = req_opcode == OpEvict;
-  assign req_ready = opened_q && push_ready[SlotReq] && push_ready[SlotReqWriteback];
+  // Each credit class has its own FIFO, so ready follows the class of the
+  // message offered and a writeback is never held by a full request FIFO.
+  assign req_ready = opened_q &&
+      (req_is_writeback ? push_ready[SlotReqWriteback] : push_ready[SlotReq]);
   assign req_push = req_valid && req_ready;
 
   assign req_writeback_word.ticket = evict_ticket;
@@ -185,8 +194,9 @@ module ak_host_ingress
 
   // RWD ENTRY
   // Every beat after a beat with last low is discarded up to and including the
-  // next beat with last high. Discarded beats still pass through the FIFO, so a
-  // channel never releases more than one credit a cycle.
+  // next beat with last high. Discarded beats keep the credit class of the
+  // message they belong to and still pass through that class's FIFO, so a
+  // class never releases more than one credit a cycle.
   assign rwd_word.discard = discarding_q;
   assign rwd_word.header.reused = rwd_reused;
   assign rwd_word.header.opcode = rwd_opcode;
@@ -197,21 +207,26 @@ module ak_host_ingress
   assign rwd_word.header.poison = rwd_poison;
   assign rwd_word.header.last = rwd_last;
   assign rwd_word.data = rwd_data;
+  assign rwd_class_writeback = discarding_q ? discard_writeback_q : (rwd_opcode == OpWrEvict);
   assign rwd_is_writeback = !discarding_q && (rwd_opcode == OpWrEvict);
-  assign rwd_ready = opened_q && push_ready[SlotRwd] && push_ready[SlotRwdWriteback];
+  assign rwd_ready = opened_q &&
+      (rwd_class_writeback ? push_ready[SlotRwdWriteback] : push_ready[SlotRwd]);
   assign rwd_push = rwd_valid && rwd_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      discarding_q <= 1'b0;
+      discarding_q        <= 1'b0;
+      discard_writeback_q <= 1'b0;
     end else if (rwd_push) begin
-      discarding_q <= !rwd_last;
+      discarding_q        <= !rwd_last;
+      discard_writeback_q <= rwd_class_writeback;
     end
   end
 
+  assign rwd_writeback_word.discard = discarding_q;
   assign rwd_writeback_word.ticket = wr_evict_ticket;
   assign rwd_writeback_word.header = rwd_word.header;
-  assign rwd_writeback_word.data   = rwd_word.data;
+  assign rwd_writeback_word.data = rwd_word.data;
 
   // INPUT FIFOS
   ak_fifo #(
@@ -237,7 +252,7 @@ module ak_host_ingress
   ) u_rwd_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rwd_push && !rwd_is_writeback),
+      .push_valid(rwd_push && !rwd_class_writeback),
       .push_ready(push_ready[SlotRwd]),
       .push_data (rwd_word),
       .pop_valid (head_valid[SlotRwd]),
@@ -251,7 +266,7 @@ module ak_host_ingress
   // WRITEBACK QUEUES
   ak_fifo #(
       .WIDTH($bits(req_writeback_word_t)),
-      .DEPTH(ReqCredits)
+      .DEPTH(ReqWritebackCredits)
   ) u_req_writeback_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -268,11 +283,11 @@ module ak_host_ingress
 
   ak_fifo #(
       .WIDTH($bits(rwd_writeback_word_t)),
-      .DEPTH(RwdCredits)
+      .DEPTH(RwdWritebackCredits)
   ) u_rwd_writeback_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rwd_push && rwd_is_writeback),
+      .push_valid(rwd_push && rwd_class_writeback),
       .push_ready(push_ready[SlotRwdWriteback]),
       .push_data (rwd_writeback_word),
       .pop_valid (head_valid[SlotRwdWriteback]),
@@ -336,10 +351,11 @@ module ak_host_ingress
   assign slot_allowed[SlotReq] = request_room;
   assign slot_allowed[SlotRwd] = request_room || rwd_head.discard;
   assign slot_allowed[SlotReqWriteback] = writeback_room;
-  assign slot_allowed[SlotRwdWriteback] = writeback_room;
+  assign slot_allowed[SlotRwdWriteback] = writeback_room || rwd_writeback_head.discard;
 
   assign request_taken = head_pop[SlotReq] || (head_pop[SlotRwd] && !grant_discard);
-  assign writeback_taken = head_pop[SlotReqWriteback] || head_pop[SlotRwdWriteback];
+  assign writeback_taken = head_pop[SlotReqWriteback] ||
+      (head_pop[SlotRwdWriteback] && !grant_discard);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -368,19 +384,33 @@ module ak_host_ingress
   );
 
   // A discarded beat leaves without a decode slot.
-  assign grant_discard = grant[SlotRwd] && rwd_head.discard;
+  assign grant_discard = (grant[SlotRwd] && rwd_head.discard) ||
+      (grant[SlotRwdWriteback] && rwd_writeback_head.discard);
   assign head_pop = grant & {NumSlots{decode_ready || grant_discard}};
   assign decode_valid = (grant != '0) && !grant_discard;
 
   // CREDIT RETURN
+  // Requests and writebacks have credit classes of their own on Req and RwD,
+  // because requests waiting for entries could otherwise hold every credit a
+  // writeback needs to reach its own queue.
   ak_credit_rx #(
       .CREDITS(ReqCredits)
   ) u_req_credit (
       .clk           (clk),
       .rst_n         (rst_n),
       .enable        (credit_enable),
-      .credit_release(head_pop[SlotReq] || head_pop[SlotReqWriteback]),
+      .credit_release(head_pop[SlotReq]),
       .credit_out    (req_credit)
+  );
+
+  ak_credit_rx #(
+      .CREDITS(ReqWritebackCredits)
+  ) u_req_writeback_credit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (credit_enable),
+      .credit_release(head_pop[SlotReqWriteback]),
+      .credit_out    (req_wb_credit)
   );
 
   ak_credit_rx #(
@@ -389,8 +419,18 @@ module ak_host_ingress
       .clk           (clk),
       .rst_n         (rst_n),
       .enable        (credit_enable),
-      .credit_release(head_pop[SlotRwd] || head_pop[SlotRwdWriteback]),
+      .credit_release(head_pop[SlotRwd]),
       .credit_out    (rwd_credit)
+  );
+
+  ak_credit_rx #(
+      .CREDITS(RwdWritebackCredits)
+  ) u_rwd_writeback_credit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (credit_enable),
+      .credit_release(head_pop[SlotRwdWriteback]),
+      .credit_out    (rwd_wb_credit)
   );
 
   ak_credit_rx #(

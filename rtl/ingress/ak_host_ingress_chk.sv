@@ -19,11 +19,13 @@ module ak_host_ingress_chk
     input logic       req_ready,
     input logic [3:0] req_opcode,
     input logic       req_credit,
+    input logic       req_wb_credit,
     input logic       rwd_valid,
     input logic       rwd_ready,
     input logic [3:0] rwd_opcode,
     input logic       rwd_last,
     input logic       rwd_credit,
+    input logic       rwd_wb_credit,
     input logic       birsp_valid,
     input logic       birsp_ready,
     input logic       birsp_credit,
@@ -86,7 +88,12 @@ module ak_host_ingress_chk
   localparam int unsigned MarkPtrWidth = $clog2(MarkDepth);
 
   logic [   HeldWidth-1:0] req_held_q;  // credits the host holds
+  logic [   HeldWidth-1:0] req_wb_held_q;
   logic [   HeldWidth-1:0] rwd_held_q;
+  logic [   HeldWidth-1:0] rwd_wb_held_q;
+  logic                    req_class_writeback;
+  logic                    rwd_class_writeback;
+  logic                    tail_writeback_q;  // class of the malformed RwD message
   logic [   HeldWidth-1:0] birsp_held_q;
 
   logic                    is_writeback;
@@ -103,19 +110,39 @@ module ak_host_ingress_chk
   logic [             1:0] resolutions;
   logic [  CountWidth-1:0] arrived_q;
   logic [  CountWidth-1:0] resolved_q;
-  logic [  CountWidth-1:0] mark_q                                            [MarkDepth];
+  logic [  CountWidth-1:0] mark_q                                                  [MarkDepth];
   logic [MarkPtrWidth-1:0] mark_write_q;
   logic [MarkPtrWidth-1:0] mark_read_q;
 
   // CREDIT MODEL
+  // A beat dropped after a beat with last low belongs to that beat's class.
+  assign req_class_writeback = req_opcode == OpEvict;
+  assign rwd_class_writeback = tail_q ? tail_writeback_q : (rwd_opcode == OpWrEvict);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_held_q   <= '0;
-      rwd_held_q   <= '0;
-      birsp_held_q <= '0;
+      tail_writeback_q <= 1'b0;
+    end else if (rwd_valid && rwd_ready) begin
+      tail_writeback_q <= rwd_class_writeback;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_held_q    <= '0;
+      req_wb_held_q <= '0;
+      rwd_held_q    <= '0;
+      rwd_wb_held_q <= '0;
+      birsp_held_q  <= '0;
     end else begin
-      req_held_q <= req_held_q + HeldWidth'(req_credit) - HeldWidth'(req_valid && req_ready);
-      rwd_held_q <= rwd_held_q + HeldWidth'(rwd_credit) - HeldWidth'(rwd_valid && rwd_ready);
+      req_held_q <= req_held_q + HeldWidth'(req_credit)
+          - HeldWidth'(req_valid && req_ready && !req_class_writeback);
+      req_wb_held_q <= req_wb_held_q + HeldWidth'(req_wb_credit)
+          - HeldWidth'(req_valid && req_ready && req_class_writeback);
+      rwd_held_q <= rwd_held_q + HeldWidth'(rwd_credit)
+          - HeldWidth'(rwd_valid && rwd_ready && !rwd_class_writeback);
+      rwd_wb_held_q <= rwd_wb_held_q + HeldWidth'(rwd_wb_credit)
+          - HeldWidth'(rwd_valid && rwd_ready && rwd_class_writeback);
       birsp_held_q <= birsp_held_q + HeldWidth'(birsp_credit)
           - HeldWidth'(birsp_valid && birsp_ready);
     end
@@ -125,8 +152,8 @@ module ak_host_ingress_chk
   // The check starts one reset edge into reset, because the flops hold their
   // start-up values until that edge.
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !req_ready && !rwd_ready && !birsp_ready && !req_credit && !rwd_credit &&
-      !birsp_credit && !alloc_valid && !rsp_valid && !log_valid && !lbuf_valid && !opbuf_valid)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !req_ready && !rwd_ready && !birsp_ready && !req_credit && !req_wb_credit &&
+      !rwd_credit && !rwd_wb_credit && !birsp_credit && !alloc_valid && !rsp_valid && !log_valid && !lbuf_valid && !opbuf_valid)
   else $error("ak_host_ingress: output active in reset");
 
   // CREDITS
@@ -134,9 +161,19 @@ module ak_host_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n) req_held_q <= HeldWidth'(ReqCredits))
   else $error("ak_host_ingress: more Req credits returned than granted");
 
+  a_req_wb_credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_wb_held_q <= HeldWidth'(ReqWritebackCredits))
+  else $error("ak_host_ingress: more Req writeback credits returned than granted");
+
   a_rwd_credits_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) rwd_held_q <= HeldWidth'(RwdCredits))
   else $error("ak_host_ingress: more RwD credits returned than granted");
+
+  a_rwd_wb_credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rwd_wb_held_q <= HeldWidth'(RwdWritebackCredits))
+  else $error("ak_host_ingress: more RwD writeback credits returned than granted");
 
   a_birsp_credits_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) birsp_held_q <= HeldWidth'(BirspCredits))
@@ -144,16 +181,31 @@ module ak_host_ingress_chk
 
   a_no_credit_before_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (req_credit || rwd_credit || birsp_credit) |-> credit_enable)
+      (req_credit || req_wb_credit || rwd_credit || rwd_wb_credit || birsp_credit) |->
+      credit_enable)
   else $error("ak_host_ingress: credit returned before init done and enable");
 
+  // Ready follows the class of the message offered, so these checks hold
+  // while valid is high.
   a_req_ready_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) opened && (req_held_q != '0) |-> req_ready)
-  else $error("ak_host_ingress: Req ready low while the host holds a credit");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opened && req_valid && !req_class_writeback && (req_held_q != '0) |-> req_ready)
+  else $error("ak_host_ingress: Req ready low while the host holds a request credit");
+
+  a_req_ready_with_wb_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opened && req_valid && req_class_writeback && (req_wb_held_q != '0) |-> req_ready)
+  else $error("ak_host_ingress: Req ready low while the host holds a writeback credit");
 
   a_rwd_ready_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) opened && (rwd_held_q != '0) |-> rwd_ready)
-  else $error("ak_host_ingress: RwD ready low while the host holds a credit");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opened && rwd_valid && !rwd_class_writeback && (rwd_held_q != '0) |-> rwd_ready)
+  else $error("ak_host_ingress: RwD ready low while the host holds a request credit");
+
+  a_rwd_ready_with_wb_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      opened && rwd_valid && rwd_class_writeback && (rwd_wb_held_q != '0) |-> rwd_ready)
+  else $error("ak_host_ingress: RwD ready low while the host holds a writeback credit");
 
   a_birsp_ready_with_credit :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -64,6 +64,7 @@ package ak_ingress_pkg;
   } req_writeback_word_t;
 
   typedef struct packed {
+    logic                 discard;  // tail beat of a malformed WR_EVICT
     ticket_t              ticket;
     rwd_header_t          header;
     logic [LineWidth-1:0] data;

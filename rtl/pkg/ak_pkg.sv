@@ -47,6 +47,8 @@ package ak_pkg;
   // Channel credits the block grants to each host sender
   localparam int unsigned ReqCredits = 16;
   localparam int unsigned RwdCredits = 16;
+  localparam int unsigned ReqWritebackCredits = 16;  // EVICT class on Req
+  localparam int unsigned RwdWritebackCredits = 16;  // WR_EVICT class on RwD
   localparam int unsigned BirspCredits = 16;
   localparam int unsigned TxCreditWidth = 8;  // counter for credits granted by the host
 

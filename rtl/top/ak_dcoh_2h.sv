@@ -15,6 +15,7 @@ module ak_dcoh_2h
     input  logic [ HostTagWidth-1:0] h0_req_tag,
     input  logic [HostAddrWidth-1:0] h0_req_addr,
     output logic                     h0_req_credit,
+    output logic                     h0_req_wb_credit,
 
     // HOST 0 RWD
     input  logic                     h0_rwd_valid,
@@ -28,6 +29,7 @@ module ak_dcoh_2h
     input  logic                     h0_rwd_poison,
     input  logic                     h0_rwd_last,
     output logic                     h0_rwd_credit,
+    output logic                     h0_rwd_wb_credit,
 
     // HOST 0 BIRSP
     input  logic                     h0_birsp_valid,
@@ -70,6 +72,7 @@ module ak_dcoh_2h
     input  logic [ HostTagWidth-1:0] h1_req_tag,
     input  logic [HostAddrWidth-1:0] h1_req_addr,
     output logic                     h1_req_credit,
+    output logic                     h1_req_wb_credit,
 
     // HOST 1 RWD
     input  logic                     h1_rwd_valid,
@@ -83,6 +86,7 @@ module ak_dcoh_2h
     input  logic                     h1_rwd_poison,
     input  logic                     h1_rwd_last,
     output logic                     h1_rwd_credit,
+    output logic                     h1_rwd_wb_credit,
 
     // HOST 1 BIRSP
     input  logic                     h1_birsp_valid,
@@ -207,6 +211,7 @@ module ak_dcoh_2h
   logic [Hosts-1:0][ HostTagWidth-1:0] host_req_tag;
   logic [Hosts-1:0][HostAddrWidth-1:0] host_req_addr;
   logic [Hosts-1:0]                    host_req_credit;
+  logic [Hosts-1:0]                    host_req_wb_credit;
   logic [Hosts-1:0]                    host_rwd_valid;
   logic [Hosts-1:0]                    host_rwd_ready;
   logic [Hosts-1:0][              3:0] host_rwd_opcode;
@@ -218,6 +223,7 @@ module ak_dcoh_2h
   logic [Hosts-1:0]                    host_rwd_poison;
   logic [Hosts-1:0]                    host_rwd_last;
   logic [Hosts-1:0]                    host_rwd_credit;
+  logic [Hosts-1:0]                    host_rwd_wb_credit;
   logic [Hosts-1:0]                    host_birsp_valid;
   logic [Hosts-1:0]                    host_birsp_ready;
   logic [Hosts-1:0][SnoopTagWidth-1:0] host_birsp_tag;
@@ -251,6 +257,7 @@ module ak_dcoh_2h
   assign host_req_tag[0]      = h0_req_tag;
   assign host_req_addr[0]     = h0_req_addr;
   assign h0_req_credit        = host_req_credit[0];
+  assign h0_req_wb_credit     = host_req_wb_credit[0];
   assign host_rwd_valid[0]    = h0_rwd_valid;
   assign h0_rwd_ready         = host_rwd_ready[0];
   assign host_rwd_opcode[0]   = h0_rwd_opcode;
@@ -262,6 +269,7 @@ module ak_dcoh_2h
   assign host_rwd_poison[0]   = h0_rwd_poison;
   assign host_rwd_last[0]     = h0_rwd_last;
   assign h0_rwd_credit        = host_rwd_credit[0];
+  assign h0_rwd_wb_credit     = host_rwd_wb_credit[0];
   assign host_birsp_valid[0]  = h0_birsp_valid;
   assign h0_birsp_ready       = host_birsp_ready[0];
   assign host_birsp_tag[0]    = h0_birsp_tag;
@@ -296,6 +304,7 @@ module ak_dcoh_2h
   assign host_req_tag[1]      = h1_req_tag;
   assign host_req_addr[1]     = h1_req_addr;
   assign h1_req_credit        = host_req_credit[1];
+  assign h1_req_wb_credit     = host_req_wb_credit[1];
   assign host_rwd_valid[1]    = h1_rwd_valid;
   assign h1_rwd_ready         = host_rwd_ready[1];
   assign host_rwd_opcode[1]   = h1_rwd_opcode;
@@ -307,6 +316,7 @@ module ak_dcoh_2h
   assign host_rwd_poison[1]   = h1_rwd_poison;
   assign host_rwd_last[1]     = h1_rwd_last;
   assign h1_rwd_credit        = host_rwd_credit[1];
+  assign h1_rwd_wb_credit     = host_rwd_wb_credit[1];
   assign host_birsp_valid[1]  = h1_birsp_valid;
   assign h1_birsp_ready       = host_birsp_ready[1];
   assign host_birsp_tag[1]    = h1_birsp_tag;
@@ -342,124 +352,126 @@ module ak_dcoh_2h
       .TRACKERS   (TRACKERS),
       .FILTER_SETS(FILTER_SETS)
   ) u_core (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .host_req_valid   (host_req_valid),
-      .host_req_ready   (host_req_ready),
-      .host_req_opcode  (host_req_opcode),
-      .host_req_tag     (host_req_tag),
-      .host_req_addr    (host_req_addr),
-      .host_req_credit  (host_req_credit),
-      .host_rwd_valid   (host_rwd_valid),
-      .host_rwd_ready   (host_rwd_ready),
-      .host_rwd_opcode  (host_rwd_opcode),
-      .host_rwd_tag     (host_rwd_tag),
-      .host_rwd_addr    (host_rwd_addr),
-      .host_rwd_amo_op  (host_rwd_amo_op),
-      .host_rwd_amo_size(host_rwd_amo_size),
-      .host_rwd_data    (host_rwd_data),
-      .host_rwd_poison  (host_rwd_poison),
-      .host_rwd_last    (host_rwd_last),
-      .host_rwd_credit  (host_rwd_credit),
-      .host_birsp_valid (host_birsp_valid),
-      .host_birsp_ready (host_birsp_ready),
-      .host_birsp_tag   (host_birsp_tag),
-      .host_birsp_state (host_birsp_state),
-      .host_birsp_data  (host_birsp_data),
-      .host_birsp_poison(host_birsp_poison),
-      .host_birsp_credit(host_birsp_credit),
-      .host_ndr_valid   (host_ndr_valid),
-      .host_ndr_ready   (host_ndr_ready),
-      .host_ndr_opcode  (host_ndr_opcode),
-      .host_ndr_tag     (host_ndr_tag),
-      .host_ndr_err_code(host_ndr_err_code),
-      .host_ndr_credit  (host_ndr_credit),
-      .host_drs_valid   (host_drs_valid),
-      .host_drs_ready   (host_drs_ready),
-      .host_drs_tag     (host_drs_tag),
-      .host_drs_data    (host_drs_data),
-      .host_drs_poison  (host_drs_poison),
-      .host_drs_state   (host_drs_state),
-      .host_drs_credit  (host_drs_credit),
-      .host_bisnp_valid (host_bisnp_valid),
-      .host_bisnp_ready (host_bisnp_ready),
-      .host_bisnp_opcode(host_bisnp_opcode),
-      .host_bisnp_tag   (host_bisnp_tag),
-      .host_bisnp_addr  (host_bisnp_addr),
-      .host_bisnp_credit(host_bisnp_credit),
-      .mem_awid         ({m1_awid, m0_awid}),
-      .mem_awaddr       ({m1_awaddr, m0_awaddr}),
-      .mem_awlen        ({m1_awlen, m0_awlen}),
-      .mem_awsize       ({m1_awsize, m0_awsize}),
-      .mem_awburst      ({m1_awburst, m0_awburst}),
-      .mem_awvalid      ({m1_awvalid, m0_awvalid}),
-      .mem_awready      ({m1_awready, m0_awready}),
-      .mem_wdata        ({m1_wdata, m0_wdata}),
-      .mem_wstrb        ({m1_wstrb, m0_wstrb}),
-      .mem_wlast        ({m1_wlast, m0_wlast}),
-      .mem_wuser        ({m1_wuser, m0_wuser}),
-      .mem_wvalid       ({m1_wvalid, m0_wvalid}),
-      .mem_wready       ({m1_wready, m0_wready}),
-      .mem_bid          ({m1_bid, m0_bid}),
-      .mem_bresp        ({m1_bresp, m0_bresp}),
-      .mem_bvalid       ({m1_bvalid, m0_bvalid}),
-      .mem_bready       ({m1_bready, m0_bready}),
-      .mem_arid         ({m1_arid, m0_arid}),
-      .mem_araddr       ({m1_araddr, m0_araddr}),
-      .mem_arlen        ({m1_arlen, m0_arlen}),
-      .mem_arsize       ({m1_arsize, m0_arsize}),
-      .mem_arburst      ({m1_arburst, m0_arburst}),
-      .mem_arvalid      ({m1_arvalid, m0_arvalid}),
-      .mem_arready      ({m1_arready, m0_arready}),
-      .mem_rid          ({m1_rid, m0_rid}),
-      .mem_rdata        ({m1_rdata, m0_rdata}),
-      .mem_rresp        ({m1_rresp, m0_rresp}),
-      .mem_rlast        ({m1_rlast, m0_rlast}),
-      .mem_ruser        ({m1_ruser, m0_ruser}),
-      .mem_rvalid       ({m1_rvalid, m0_rvalid}),
-      .mem_rready       ({m1_rready, m0_rready}),
-      .acc_awid         ('0),
-      .acc_awaddr       ('0),
-      .acc_awlen        ('0),
-      .acc_awsize       ('0),
-      .acc_awburst      ('0),
-      .acc_awatop       ('0),
-      .acc_awvalid      ('0),
-      .acc_awready      (),
-      .acc_wdata        ('0),
-      .acc_wstrb        ('0),
-      .acc_wlast        ('0),
-      .acc_wpoison      ('0),
-      .acc_wvalid       ('0),
-      .acc_wready       (),
-      .acc_bid          (),
-      .acc_bresp        (),
-      .acc_bvalid       (),
-      .acc_bready       ('0),
-      .acc_arid         ('0),
-      .acc_araddr       ('0),
-      .acc_arlen        ('0),
-      .acc_arsize       ('0),
-      .acc_arburst      ('0),
-      .acc_arvalid      ('0),
-      .acc_arready      (),
-      .acc_rid          (),
-      .acc_rdata        (),
-      .acc_rresp        (),
-      .acc_rlast        (),
-      .acc_rpoison      (),
-      .acc_rvalid       (),
-      .acc_rready       ('0),
-      .apb_psel         (apb_psel),
-      .apb_penable      (apb_penable),
-      .apb_pwrite       (apb_pwrite),
-      .apb_paddr        (apb_paddr),
-      .apb_pwdata       (apb_pwdata),
-      .apb_pstrb        (apb_pstrb),
-      .apb_pready       (apb_pready),
-      .apb_prdata       (apb_prdata),
-      .apb_pslverr      (apb_pslverr),
-      .irq              (irq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .host_req_valid    (host_req_valid),
+      .host_req_ready    (host_req_ready),
+      .host_req_opcode   (host_req_opcode),
+      .host_req_tag      (host_req_tag),
+      .host_req_addr     (host_req_addr),
+      .host_req_credit   (host_req_credit),
+      .host_req_wb_credit(host_req_wb_credit),
+      .host_rwd_valid    (host_rwd_valid),
+      .host_rwd_ready    (host_rwd_ready),
+      .host_rwd_opcode   (host_rwd_opcode),
+      .host_rwd_tag      (host_rwd_tag),
+      .host_rwd_addr     (host_rwd_addr),
+      .host_rwd_amo_op   (host_rwd_amo_op),
+      .host_rwd_amo_size (host_rwd_amo_size),
+      .host_rwd_data     (host_rwd_data),
+      .host_rwd_poison   (host_rwd_poison),
+      .host_rwd_last     (host_rwd_last),
+      .host_rwd_credit   (host_rwd_credit),
+      .host_rwd_wb_credit(host_rwd_wb_credit),
+      .host_birsp_valid  (host_birsp_valid),
+      .host_birsp_ready  (host_birsp_ready),
+      .host_birsp_tag    (host_birsp_tag),
+      .host_birsp_state  (host_birsp_state),
+      .host_birsp_data   (host_birsp_data),
+      .host_birsp_poison (host_birsp_poison),
+      .host_birsp_credit (host_birsp_credit),
+      .host_ndr_valid    (host_ndr_valid),
+      .host_ndr_ready    (host_ndr_ready),
+      .host_ndr_opcode   (host_ndr_opcode),
+      .host_ndr_tag      (host_ndr_tag),
+      .host_ndr_err_code (host_ndr_err_code),
+      .host_ndr_credit   (host_ndr_credit),
+      .host_drs_valid    (host_drs_valid),
+      .host_drs_ready    (host_drs_ready),
+      .host_drs_tag      (host_drs_tag),
+      .host_drs_data     (host_drs_data),
+      .host_drs_poison   (host_drs_poison),
+      .host_drs_state    (host_drs_state),
+      .host_drs_credit   (host_drs_credit),
+      .host_bisnp_valid  (host_bisnp_valid),
+      .host_bisnp_ready  (host_bisnp_ready),
+      .host_bisnp_opcode (host_bisnp_opcode),
+      .host_bisnp_tag    (host_bisnp_tag),
+      .host_bisnp_addr   (host_bisnp_addr),
+      .host_bisnp_credit (host_bisnp_credit),
+      .mem_awid          ({m1_awid, m0_awid}),
+      .mem_awaddr        ({m1_awaddr, m0_awaddr}),
+      .mem_awlen         ({m1_awlen, m0_awlen}),
+      .mem_awsize        ({m1_awsize, m0_awsize}),
+      .mem_awburst       ({m1_awburst, m0_awburst}),
+      .mem_awvalid       ({m1_awvalid, m0_awvalid}),
+      .mem_awready       ({m1_awready, m0_awready}),
+      .mem_wdata         ({m1_wdata, m0_wdata}),
+      .mem_wstrb         ({m1_wstrb, m0_wstrb}),
+      .mem_wlast         ({m1_wlast, m0_wlast}),
+      .mem_wuser         ({m1_wuser, m0_wuser}),
+      .mem_wvalid        ({m1_wvalid, m0_wvalid}),
+      .mem_wready        ({m1_wready, m0_wready}),
+      .mem_bid           ({m1_bid, m0_bid}),
+      .mem_bresp         ({m1_bresp, m0_bresp}),
+      .mem_bvalid        ({m1_bvalid, m0_bvalid}),
+      .mem_bready        ({m1_bready, m0_bready}),
+      .mem_arid          ({m1_arid, m0_arid}),
+      .mem_araddr        ({m1_araddr, m0_araddr}),
+      .mem_arlen         ({m1_arlen, m0_arlen}),
+      .mem_arsize        ({m1_arsize, m0_arsize}),
+      .mem_arburst       ({m1_arburst, m0_arburst}),
+      .mem_arvalid       ({m1_arvalid, m0_arvalid}),
+      .mem_arready       ({m1_arready, m0_arready}),
+      .mem_rid           ({m1_rid, m0_rid}),
+      .mem_rdata         ({m1_rdata, m0_rdata}),
+      .mem_rresp         ({m1_rresp, m0_rresp}),
+      .mem_rlast         ({m1_rlast, m0_rlast}),
+      .mem_ruser         ({m1_ruser, m0_ruser}),
+      .mem_rvalid        ({m1_rvalid, m0_rvalid}),
+      .mem_rready        ({m1_rready, m0_rready}),
+      .acc_awid          ('0),
+      .acc_awaddr        ('0),
+      .acc_awlen         ('0),
+      .acc_awsize        ('0),
+      .acc_awburst       ('0),
+      .acc_awatop        ('0),
+      .acc_awvalid       ('0),
+      .acc_awready       (),
+      .acc_wdata         ('0),
+      .acc_wstrb         ('0),
+      .acc_wlast         ('0),
+      .acc_wpoison       ('0),
+      .acc_wvalid        ('0),
+      .acc_wready        (),
+      .acc_bid           (),
+      .acc_bresp         (),
+      .acc_bvalid        (),
+      .acc_bready        ('0),
+      .acc_arid          ('0),
+      .acc_araddr        ('0),
+      .acc_arlen         ('0),
+      .acc_arsize        ('0),
+      .acc_arburst       ('0),
+      .acc_arvalid       ('0),
+      .acc_arready       (),
+      .acc_rid           (),
+      .acc_rdata         (),
+      .acc_rresp         (),
+      .acc_rlast         (),
+      .acc_rpoison       (),
+      .acc_rvalid        (),
+      .acc_rready        ('0),
+      .apb_psel          (apb_psel),
+      .apb_penable       (apb_penable),
+      .apb_pwrite        (apb_pwrite),
+      .apb_paddr         (apb_paddr),
+      .apb_pwdata        (apb_pwdata),
+      .apb_pstrb         (apb_pstrb),
+      .apb_pready        (apb_pready),
+      .apb_prdata        (apb_prdata),
+      .apb_pslverr       (apb_pslverr),
+      .irq               (irq)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
