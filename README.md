@@ -42,7 +42,8 @@ The behaviour at the ports and registers is specified in
 with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 `doc/bias.rst`, `doc/accelerator.rst`). Built and tested at the top level:
 
-- host ingress with credited channels, decode, every ingress check of the
+- host ingress with credited channels (request and writeback credits apart
+  on Req and RwD), decode, every ingress check of the
   bad-input table, a 1,024-tag in-use check and window translation, and a
   writeback path of its own for `WR_EVICT` and `EVICT` that never waits behind
   requests, with snoop responses held behind earlier writebacks;
@@ -212,12 +213,6 @@ only compute parameters.
   checker assertions (`a_quiet_in_reset` in the egress and ingress checkers,
   `a_read_data` in the single-port RAM checker) before the testbench has
   driven reset. Seed 1 is clean on both simulators.
-- `test_page_bias.test_writeback_behind_own_waiters`: a host's requests that
-  wait in the RwD input FIFO for tracker entries can hold every one of its
-  RwD credits, so its `WR_EVICT` of a line of a flipping page cannot be sent
-  while its lane's entries wait on that page's lock. The flip's `INV` times
-  out, the line is written with poison and the writeback is discarded as
-  stale. Requests and writebacks share the channel's 16 credits.
 - Up to four set invalidations run side by side, one for each set lock
   entry, and the response bound holds while at most eight sets with
   uncorrectable errors wait at once. Past eight, a request can wait one more
