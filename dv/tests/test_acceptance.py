@@ -3,7 +3,7 @@ import os
 import cocotb
 import pyuvm
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from env import coverage, traffic
 from env.env import HOST_WINDOW_BASE, DcohEnv
@@ -49,8 +49,9 @@ RELEASE_MARGIN = 64
 RESERVED_STATES = (2, 3)
 
 # LINES
-# Window line indices. Each group sits in filter sets of its own, away from
-# the random traffic.
+# Window line indices. At 4,096 filter sets each group sits in sets of its
+# own, away from the random traffic. Every base is a multiple of 512, so at
+# 512 sets the groups share their sets with the traffic.
 TRAFFIC_LINES_1H = 40
 PRIVATE_LINES_2H = 16
 SHARED_LINES_2H = 24
@@ -122,6 +123,9 @@ FILTER_TAG_RAM_PATH = ("u_core.u_filter.u_banks.g_bank[{bank}].u_ram.g_macros"
                        ".g_bank[{macro}].g_slice[0].g_ram.u_macro.mem")
 FILTER_BANKS = 8
 FILTER_RAM_CHECKER_PATH = "u_core.u_filter.u_banks.g_bank[{bank}].u_ram.u_ak_ram_sp_chk"
+# Sets in the read, decide and write stages of the pass lanes
+FILTER_PATH = "u_core.u_filter"
+QUIET_SET_WAIT = 2000  # cycles to find no pass of the set in flight
 
 
 def find_handle(root, path):
@@ -134,8 +138,26 @@ def find_handle(root, path):
     return handle
 
 
-def inject_filter_tag_error(dut, path, set_index, bits=(0, 1)):
-    """Flip two bits of the filter tag word of a set. Returns an error text or None."""
+def set_in_flight(lanes, set_index, set_bits):
+    """A pass lane holds the set between its RAM read and its write-back, or
+    the lane signals hold X."""
+    valid = value_of(lanes.flight_valid)
+    sets = value_of(lanes.flight_set)
+    if valid is None or sets is None:
+        return True
+    mask = (1 << set_bits) - 1
+    for stage in range(len(lanes.flight_valid)):
+        if (valid >> stage) & 1 and (sets >> (stage * set_bits)) & mask == set_index:
+            return True
+    return False
+
+
+async def inject_filter_tag_error(dut, path, set_index, sets, bits=(0, 1)):
+    """Flip two bits of the filter tag word of a set. Returns an error text or None.
+
+    A pass that read the set before the flip writes the whole set back after
+    it and so removes the error. The flip is therefore made between clock
+    edges once no lane holds the set, and the next pass of the set finds it."""
     if not path:
         return "no filter tag RAM path is given, so no uncorrectable filter error can be injected"
     bank = set_index % FILTER_BANKS
@@ -143,8 +165,17 @@ def inject_filter_tag_error(dut, path, set_index, bits=(0, 1)):
     try:
         depth = len(find_handle(dut, path.format(bank=bank, macro=0)))
         word = find_handle(dut, path.format(bank=bank, macro=row // depth))[row % depth]
+        lanes = find_handle(dut, FILTER_PATH)
     except (AttributeError, IndexError, TypeError, ValueError) as problem:
         return f"no filter tag word for set {set_index:#x} at {path} ({problem})"
+    set_bits = sets.bit_length() - 1
+    for _ in range(QUIET_SET_WAIT):
+        await FallingEdge(dut.clk)
+        if not set_in_flight(lanes, set_index, set_bits):
+            break
+    else:
+        return (f"a pass of filter set {set_index:#x} was in flight in each of {QUIET_SET_WAIT} cycles, "
+                "so no error was injected")
     stored = value_of(word)
     if stored is None:
         return f"filter tag word for set {set_index:#x} at {path} holds X"
@@ -983,7 +1014,8 @@ class AcceptanceRun:
         grant = agent.read_shared(env.host_address(host, index))
         self.directed += 1
         await answered(env, [grant])
-        problem = inject_filter_tag_error(env.dut, FILTER_TAG_RAM_PATH, line % env.filter_sets)
+        set_index = line % env.filter_sets
+        problem = await inject_filter_tag_error(env.dut, FILTER_TAG_RAM_PATH, set_index, env.filter_sets)
         if problem:
             env.error(problem)
             return
