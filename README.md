@@ -206,13 +206,15 @@ only compute parameters.
   every run.
 - The layout target (`make pnr`), the equivalence check of a routed netlist
   and the gate-level checks are not written.
-- Seen at the reduced sizes with seeds other than the seed 1 of CI:
-  `test_acceptance.test_acceptance` in 1H with seed 2 finds no `INV_SET`
-  sent to host 0 after the filter error in the set of line 0x480b, and no
-  log entry of class 14. Under Verilator some seeds stop at time zero on
-  checker assertions (`a_quiet_in_reset` in the egress and ingress checkers,
-  `a_read_data` in the single-port RAM checker) before the testbench has
-  driven reset. Seed 1 is clean on both simulators.
+- Under Verilator some seeds other than the seed 1 of CI stop at time zero
+  on checker assertions (`a_quiet_in_reset` in the egress and ingress
+  checkers, `a_read_data` in the single-port RAM checker) before the
+  testbench has driven reset.
+- The tests that flip bits of a filter word (the directed benches'
+  `inject_filter_error`, `test_gap_set_invalidation`, `test_gap_isolation`,
+  `test_gap_coherence` and `test_review`) do not wait until no pass holds the
+  set, as `test_acceptance` now does, so a pass in flight can write the word
+  back clean. They pass because their timing is fixed and quiet.
 - Up to four set invalidations run side by side, one for each set lock
   entry, and the response bound holds while at most eight sets with
   uncorrectable errors wait at once. Past eight, a request can wait one more
