@@ -25,6 +25,8 @@ module ak_ingress_tags
   logic [HostTagWidth-1:0] ndr_release_tag_q;
   logic                    drs_release_q;
   logic [HostTagWidth-1:0] drs_release_tag_q;
+  logic                    req_released;
+  logic                    rwd_released;
   logic                    same_tag;
 
   // RELEASE REGISTERS
@@ -51,26 +53,27 @@ module ak_ingress_tags
   // A registered release already counts as free, so the lookup sees the same
   // state as with a release applied at once. Of a Req and an RwD with the
   // same tag in one cycle, the RwD is the reuse.
-  function automatic logic in_flight(input logic [HostTagWidth-1:0] tag);
-    return in_use_q[tag] && !(ndr_release_q && ndr_release_tag_q == tag) &&
-        !(drs_release_q && drs_release_tag_q == tag);
-  endfunction
-
-  assign same_tag   = req_take && req_tag == rwd_tag;
-  assign req_in_use = in_flight(req_tag);
-  assign rwd_in_use = in_flight(rwd_tag) || same_tag;
+  assign req_released = (ndr_release_q && ndr_release_tag_q == req_tag) ||
+      (drs_release_q && drs_release_tag_q == req_tag);
+  assign rwd_released = (ndr_release_q && ndr_release_tag_q == rwd_tag) ||
+      (drs_release_q && drs_release_tag_q == rwd_tag);
+  assign same_tag = req_take && req_tag == rwd_tag;
+  assign req_in_use = in_use_q[req_tag] && !req_released;
+  assign rwd_in_use = (in_use_q[rwd_tag] && !rwd_released) || same_tag;
 
   // BITMAP UPDATE
   // A registered release is older than any set in its cycle, so the set wins.
   // Every handshake sets its tag's bit. One whose tag was in flight finds the
-  // bit set already, and this keeps the lookup off the bitmap write.
+  // bit set already, and this keeps the lookup off the bitmap write. Each
+  // bit ORs two decodes of its own, because writing one tag's bit over the
+  // other's mask is built as a 1,024-way read-back in series with the decode.
   always_comb begin
-    set_mask = '0;
-    clear_mask = '0;
-    set_mask[req_tag] = req_take;
-    set_mask[rwd_tag] = set_mask[rwd_tag] | rwd_take;
-    clear_mask[ndr_release_tag_q] = ndr_release_q;
-    clear_mask[drs_release_tag_q] = clear_mask[drs_release_tag_q] | drs_release_q;
+    for (int unsigned tag = 0; tag < TagCount; tag++) begin
+      set_mask[tag] = (req_take && req_tag == HostTagWidth'(tag)) ||
+          (rwd_take && rwd_tag == HostTagWidth'(tag));
+      clear_mask[tag] = (ndr_release_q && ndr_release_tag_q == HostTagWidth'(tag)) ||
+          (drs_release_q && drs_release_tag_q == HostTagWidth'(tag));
+    end
   end
 
   always_ff @(posedge clk) begin
