@@ -437,6 +437,55 @@ they meet by 487.1 ps (813.0 ps before) and 722.8 ps (642.5 ps before). The comp
 resolved slot against every context thus costs about 300 ps of margin into the contexts. In the
 filter the done by id reaches the lock states with 1,348.6 ps to spare.
 
+Host ingress on its own
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The host ingress now looks up and sets the bitmap of tags in flight at the Req and RwD handshakes,
+and its ready follows the credit class of the message offered. We synthesized it on its own with
+the script of ``make synth`` (``tools/synth.py``), with the same constraints, libraries, macros and
+effort and four threads. The design list held the package, the common and interface lists and the
+ingress list. The unit ran as top ``ak_host_ingress`` with ``TWO_HOSTS=1``, as the 2H top sets it
+for host 0. It has no ``TRACKERS`` or ``FILTER_SETS`` parameter, so those two settings were left
+out. The port delays of the constraints apply to the unit's ports. The before column holds the RTL
+ahead of both changes, the after column the RTL with both, and the fixed column the RTL with the
+bitmap update rewritten as described below. Every run had the clock in reach.
+
+=====================  ========  ========  ========
+Ingress                Before    After     Fixed
+=====================  ========  ========  ========
+Cells                  78,679    83,602    76,566
+Registers              20,545    20,599    20,599
+Area (um2)             15,724    16,141    15,616
+Macro area (um2)       4,207     4,207     4,207
+Worst slack (ps)       -247.8    -225.4    -222.2
+Total negative (ps)    -1,741    -23,289   -1,190
+Failing endpoints      12        257       11
+Failing groups         1         2         1
+Estimated slack (ps)   +11       +7        +16
+=====================  ========  ========  ========
+
+The two changes added one failing group, the tag bitmap (``u_tags.in_use_q``), with 246 endpoints
+at -143.6 ps and 23 cells from the Req tag port. The set mask was built by writing the RwD tag's
+bit into the mask that already held the Req tag's bit. Synthesis read that bit back through a
+1,024-way select on the RwD tag, in series with the Req tag's decode. Every bit of the set and
+clear masks is now the OR of two decodes of its own. The lookup, the verdict carried through the
+FIFOs and the reuse rule are unchanged. Synthesis had also warned that the lookup function read the
+bitmap and the release registers other than through its arguments, which a simulator does not
+follow in the same way. The lookup is now written as plain assignments, and the warnings are gone.
+
+A copy of the synthesis script with path reports from the tag and opcode ports gave the same
+netlists. With the fix, the worst path from the Req tag port runs through the lookup into the Req
+FIFO and meets the clock by 325.1 ps, and the worst path into the bitmap meets it by 779.9 ps. The
+opcode paths into ready stayed in budget, so the FIFO full flags were not registered. The worst
+path from the RwD opcode port meets the clock by 151.9 ps (398.5 ps before the changes), and the
+worst from the Req opcode port by 575.7 ps (842.6 ps before).
+
+The remaining failing group is the window offset register (``u_decode.u_window.offset_q``) from
+the configuration port, in all three runs. Neither change touches it, and its slack moved by
+25.6 ps between the runs as described under Repeatable figures. The fixed RTL passed
+``make lint`` and the directed tests for bad input, smoke, reset, backpressure, acceptance, snoop
+errors and page bias review, with seed 1, at full size and with ``TRACKERS=64 FILTER_SETS=512``.
+
 Repeatable figures
 ------------------
 
