@@ -474,7 +474,7 @@ bitmap and the release registers other than through its arguments, which a simul
 follow in the same way. The lookup is now written as plain assignments, and the warnings are gone.
 
 A copy of the synthesis script with path reports from the tag and opcode ports gave the same
-netlists. With the fix, the worst path from the Req tag port runs through the lookup into the Req
+worst slacks as the three runs above. With the fix, the worst path from the Req tag port runs through the lookup into the Req
 FIFO and meets the clock by 325.1 ps, and the worst path into the bitmap meets it by 779.9 ps. The
 opcode paths into ready stayed in budget, so the FIFO full flags were not registered. The worst
 path from the RwD opcode port meets the clock by 151.9 ps (398.5 ps before the changes), and the
