@@ -147,7 +147,7 @@ memory channels (``mem``)       3     1        2     m04 to m06
 buffers (``buffer``)            2     1        1     m07, m08
 registers (``regs``)            1     1        0     m09
 request tracker (``tracker``)   3     2        1     m17, m18, m36
-host ingress (``ingress``)      3     1        2     m10, m12, m31
+host ingress (``ingress``)      3     1        2     m12, m31, m37
 host egress (``egress``)        3     1        2     m13 to m15
 snoop filter (``filter``)       3     2        1     m19 to m21
 back-invalidate (``snoop``)     3     2        1     m22, m24, m33
@@ -309,3 +309,15 @@ seed 1 on the committed table, recorded in its status column.
   table ran again, and ``test_atomics.test_atomic_random_mix`` killed it
   through the progress watchdog in 91 s. m09 moved with its text and was
   relocated with ``run.py --check --relocate``.
+* Splitting the credit return of Req and RwD into a request class and a
+  writeback class removed the line of m10, so the row left the table and m37
+  was drawn in its place with ``draw.sh ingress 1 0``. m37 makes the window
+  decode hit with no window, and ``test_bad_input.test_each_fault_alone``
+  kills it (a commit of a tag that the host port never accepted). m12 kept
+  its text but was realigned, and was moved to its new line by hand. m19,
+  m24, m33, m34 and m35 moved with their text and were relocated with
+  ``run.py --check --relocate``. These seven rows ran with
+  ``run.py --ids`` (seed 1) and were all killed: m12 and m37 by the ingress
+  fault test, m19 by the filter bench's reset check, m24 and m33 by the
+  engine bench's checks and the engine checker, m34 by the progress watchdog
+  and m35 by the host monitor.
