@@ -6,7 +6,6 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.handle import Immediate
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from model import spec
@@ -20,7 +19,9 @@ from .env import (
     SHARED_WINDOW_BASE,
     SHARED_WINDOW_DPA,
     SHARED_WINDOW_MB,
+    hold_reset,
     idle_accelerator,
+    start_clock,
 )
 from .memory_agent import MemoryChannel, MemoryStore, one_byte
 from .registers import Registers
@@ -677,6 +678,7 @@ class DirectedBench:
 
     def __init__(self, dut, watchdog_cycles=200_000):
         self.dut = dut
+        hold_reset(dut)
         self.log = logging.getLogger("cocotb.directed")
         self.seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
         self.rng = random.Random(self.seed)
@@ -716,7 +718,7 @@ class DirectedBench:
 
     # START
     def launch(self):
-        cocotb.start_soon(Clock(self.dut.clk, spec.CLOCK_PERIOD_PS, unit="ps").start())
+        start_clock(self.dut)
         cocotb.start_soon(self._cycle_loop())
         cocotb.start_soon(self._watchdog())
 

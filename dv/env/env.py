@@ -6,6 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from model import spec
@@ -48,6 +49,21 @@ def idle_accelerator(dut):
         getattr(dut, name).value = 1
 
 
+def hold_reset(dut):
+    """Assert reset and hold the clock low from time zero."""
+    # Written at once, not deposited, so both are set before the simulator's
+    # first evaluation. Verilator starts each port copy of the clock from its
+    # own random value, and a copy that starts low would otherwise see a
+    # rising edge at time zero that reset never reached.
+    dut.rst_n.value = Immediate(0)
+    dut.clk.value = Immediate(0)
+
+
+def start_clock(dut, period_ps=spec.CLOCK_PERIOD_PS):
+    """Start the clock low, so that its first rising edge comes half a period in."""
+    return cocotb.start_soon(Clock(dut.clk, period_ps, unit="ps").start(start_high=False))
+
+
 def _parameter(name, default):
     """Top parameter as the runner passes it, or its default."""
     for word in os.environ.get("SIM_PARAMETERS", "").split():
@@ -62,6 +78,7 @@ class DcohEnv:
 
     def __init__(self, dut, seed=None, watchdog_cycles=200_000, build_parts=True, coherent=False):
         self.dut = dut
+        hold_reset(dut)
         self.log = logging.getLogger("cocotb.env")
         if seed is None:
             seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1"))
@@ -132,7 +149,7 @@ class DcohEnv:
         await self.bring_up(enable=enable, windows=windows, check_reset=check_reset)
 
     def launch(self):
-        cocotb.start_soon(Clock(self.dut.clk, spec.CLOCK_PERIOD_PS, unit="ps").start())
+        start_clock(self.dut)
         cocotb.start_soon(self._cycle_loop())
         cocotb.start_soon(self._watchdog())
         cocotb.start_soon(self._progress_watchdog())

@@ -1,12 +1,11 @@
 import cocotb
 import pyuvm
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
+from env.env import hold_reset, start_clock
 from env.uvm_env import BenchBaseTest
 
-CLOCK_PERIOD_NS = 2.5
 RESET_CYCLES = 20
 
 # Edges at the start of reset that are not checked. One edge lets the
@@ -203,13 +202,13 @@ class ResetBench:
 
     def __init__(self, dut, watchdog_cycles):
         self.dut = dut
+        hold_reset(dut)
         self.watchdog_cycles = watchdog_cycles
 
     def launch(self):
         dut = self.dut
         drive_idle_inputs(dut)
-        dut.rst_n.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
+        start_clock(dut)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk,
                              timeout_max=APB_MAX_WAIT_STATES + 1)
         self.quiet = QuietChecker(dut)
