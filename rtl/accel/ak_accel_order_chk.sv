@@ -83,11 +83,13 @@ module ak_accel_order_chk
       send_valid |-> used_q[send_entry] && remaining[send_entry] == '0 && head[send_entry])
   else $error("ak_accel_order: entry %0d sent before it is complete and at the head", send_entry);
 
+  // One boolean rather than an and of implications, because Verilator 5.052
+  // reports a second failing arm of an and even while disable iff holds.
   a_queued_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (queue_push[0] |-> !queued_q[queue_push_entry[0]] && used_q[queue_push_entry[0]]) and
-      (queue_push[1] |-> !queued_q[queue_push_entry[1]] && used_q[queue_push_entry[1]]) and
-      (queue_push == 2'b11 |-> queue_push_entry[0] != queue_push_entry[1]))
+      (!queue_push[0] || !queued_q[queue_push_entry[0]] && used_q[queue_push_entry[0]]) &&
+      (!queue_push[1] || !queued_q[queue_push_entry[1]] && used_q[queue_push_entry[1]]) &&
+      (queue_push != 2'b11 || queue_push_entry[0] != queue_push_entry[1]))
   else $error("ak_accel_order: an entry queued twice for sending");
 
   a_queue_room :

@@ -268,11 +268,13 @@ module ak_accel_port_chk
     end
   end
 
+  // One boolean rather than an and of implications, because Verilator 5.052
+  // reports a second failing arm of an and even while disable iff holds.
   a_fill_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lbuf_wr_valid |-> fill_owed_q[lbuf_wr_entry]) and
-      (opbuf_wr_valid |-> fill_owed_q[opbuf_wr_entry]) and
-      (fill_valid |-> fill_owed_q[fill_entry] && fill_done_q[fill_entry]))
+      (!lbuf_wr_valid || fill_owed_q[lbuf_wr_entry]) &&
+      (!opbuf_wr_valid || fill_owed_q[opbuf_wr_entry]) &&
+      (!fill_valid || fill_owed_q[fill_entry] && fill_done_q[fill_entry]))
   else $error("ak_accel_port: slot fill for an entry that owes none");
 
   a_fill_one_buffer :
