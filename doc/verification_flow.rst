@@ -92,6 +92,13 @@ seed instead of X, so the tests see the state that real flops have before
 their first reset edge. A unit job can ask for the same with
 ``random_start``. On Verilator every register and memory starts that way.
 
+The top-level benches write reset low and the clock low at once when they are
+built, before the simulator's first evaluation, and the clock's first rising
+edge comes half a period later. Verilator gives each port copy of a signal its
+own start value, so a clock that started high, or a reset driven after the
+first evaluation, would give some instances a rising edge that reset never
+reached.
+
 The runner starts the jobs longest first, by the times of the last run in the
 same folder (``summary.json``) or else by their time-outs, so that the pool
 drains evenly. A build has its own time-out of 30 minutes
