@@ -3,7 +3,7 @@ from cocotb.triggers import Event
 from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
 
 from .commit_monitor import CommitMonitor
-from .env import DcohEnv
+from .env import DcohEnv, hold_reset
 from .host_agent import HostAgent
 from .memory_agent import MemoryChannel
 from .registers import Registers
@@ -125,6 +125,7 @@ class DcohBaseTest(uvm_test):
     env_class = DcohUvmEnv
 
     def build_phase(self):
+        hold_reset(cocotb.top)
         ConfigDB().set(None, "*", "DUT", cocotb.top)
         ConfigDB().set(None, "*", "watchdog_cycles", self.watchdog_cycles)
         start_options = None if self.start_options is None else dict(self.start_options)
@@ -166,6 +167,9 @@ class ModelOnlyTest(DcohBaseTest):
     env_class = None
 
     def build_phase(self):
+        # A test without a bench that runs first ends before the first
+        # evaluation, so reset and the clock are held here as well.
+        hold_reset(cocotb.top)
         self.env = None
 
     def connect_phase(self):
