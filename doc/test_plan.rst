@@ -243,6 +243,7 @@ memory faults and stress kinds. Every top-level module run exports them, and
 never hit, unless it is listed as unreachable with the reason. Such a bin
 goes in a table headed "Sampled point", "Bin", "Why it is never hit", with
 the bin named as the report prints it. No bin is listed, because every bin
-can be reached. The quota tests of ``test_isolation`` sample ``r_stall`` and
-``b_stall`` of ``top.stress.kind`` when they release memory with a read or
-write response due and held back.
+can be reached. ``r_stall`` and ``b_stall`` of ``top.stress.kind`` are
+sampled by ``test_memory_errors.test_memory_stalls`` as it holds R or B back,
+and by the quota tests of ``test_isolation`` when they release memory with a
+read or write response due and held back.
