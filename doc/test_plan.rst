@@ -105,6 +105,7 @@ Tests
    "", "``test_error_log_overflow``", "1H", "32 entries held in order, lost count, overflow bit, sticky bits"
    "", "``test_reuse_waiting_in_ingress``", "1H", "a reuse held in the Req FIFO behind a lane at its quota is dropped and logged although its tag is answered meanwhile"
    "``test_memory_errors``", "``test_read_poison``", "1H", "stored poison returned on DRS and logged"
+   "``test_memory_errors``", "``test_cacheable_read_of_poisoned_line``", "1H", "``RD_S`` and ``RD_E`` of a line stored with poison get poisoned data with ``GrantI``"
    "", "``test_atomic_on_poisoned_line``", "1H", "an atomic on a poisoned line or read returns poison and writes nothing"
    "", "``test_write_poison_round_trip``", "1H", "poisoned ``WR`` stored poisoned, read back, cleared by a good write"
    "", "``test_slverr_decerr``", "1H", "``SLVERR`` and ``DECERR`` on reads, atomics and writes"

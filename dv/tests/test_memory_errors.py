@@ -6,6 +6,7 @@ from env import traffic
 from env.coverage import sample_memory_fault, sample_stress
 from env.uvm_env import DcohBaseTest
 from model import spec
+from model.host_cache import STATE_I
 
 
 def dpa_line(env, host, line):
@@ -45,6 +46,31 @@ class test_read_poison(DcohBaseTest):
             env.send(traffic.read(env, 0, 100 + index))
             await env.wait_quiet()
         await env.finish("read_poison")
+
+
+@pyuvm.test()
+class test_cacheable_read_of_poisoned_line(DcohBaseTest):
+    """RD_S and RD_E of a line stored with poison get poisoned data with
+    GrantI, so the host caches nothing."""
+
+    coherent = True
+    watchdog_cycles = 40_000
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        agent = env.host[0]
+        for index, send in enumerate((agent.read_shared, agent.read_exclusive) * 4):
+            line = poison_in_memory(env, 300 + index)
+            request = send(env.host_address(0, 300 + index))
+            if request is None:
+                env.error(f"h0 could not send a cacheable read of line {line:#x}")
+                continue
+            await env.wait_quiet()
+            if request.response_cycle < 0:
+                env.error(f"{request.describe()} got no response")
+            elif agent.state(line) != STATE_I:
+                env.error(f"h0 holds line {line:#x} in {agent.state(line)} after a poisoned DRS, expected I")
+        await env.finish("cacheable_read_of_poisoned_line")
 
 
 @pyuvm.test()
