@@ -277,17 +277,19 @@ the peak memory of every build and job. CI therefore passes
 ``TIMEOUT_SCALE=2``, which doubles the wall-clock time-out of every job of
 both pools.
 
-The whole run fits the 120 minutes that CI is given on six cores (59
-minutes) but not on two (181 minutes). ``.ci/run`` reads the core count,
-and below six cores it leaves out ``make coverage`` and ``make mutants``.
-A two-core CI therefore runs ``make lint``, ``make elab``, ``make unit-sv``,
-every test of ``make test`` at full size and ``make formal``, which took 62
-minutes on two cores (Where the time goes). The reduced-size run and the
-mutants are left out there, so a two-core run does not check them. Each target left out is printed above
+The whole run took 30 minutes on six cores. Before the tests were made
+cheaper it took 181 minutes on two, against the 120 that CI is given.
+``.ci/run`` reads the core count, and below six cores it leaves out
+``make coverage`` and ``make mutants``. A two-core CI therefore runs
+``make lint``, ``make elab``, ``make unit-sv``, every test of ``make test``
+at full size and ``make formal``, which took 34 minutes on two cores (Where
+the time goes). The reduced-size run and the mutants are left out there, so
+a two-core run does not check them. Each target left out is printed above
 the final line, as in
 ``make mutants not run: 2 cores, the whole run needs 6 or more``, and is
-counted neither as passed nor as failed. No count between two and six cores
-was timed, so six is the smallest count known to fit.
+counted neither as passed nor as failed. No whole run on fewer than six
+cores was timed on the final commit, so six is the smallest count known to
+fit.
 
 
 Where the time goes
@@ -315,172 +317,115 @@ from 211 to 200, ``test_accel_port[1h]`` from 217 to 207) with the same
 results and rates.
 
 Every step was timed in two runs of ``.ci/run`` with an empty ``HOME`` from
-fresh clones, side by side on the 8-core machine. The two-core run had cores
-0 and 1 (``taskset -c 0,1``, 2 + 2 jobs) and ran the commit before the write
-side's k-induction proof and the last tracker changes. The other run had the
-remaining six cores (``taskset -c 2-7``, 6 + 5 jobs) and ran the final RTL.
-No run on all eight cores alone was made. Times are wall-clock seconds, with
-the CPU seconds of builds and jobs after the slash, as ``.ci/run`` and the
-runner print them.
+fresh clones, side by side on the 8-core machine. The six-core run had cores
+2 to 7 (``taskset -c 2-7``, 6 + 5 jobs) and ran the final commit. The
+two-core run had cores 0 and 1 (``taskset -c 0,1``) and ran the commit before
+the last test of cacheable reads of a poisoned line, so it lacks that one
+test. No run on all eight cores alone was made. Times are wall-clock seconds,
+with the CPU seconds of builds and jobs after the slash, as ``.ci/run`` and
+the runner print them.
 
-=========================================  ================  ================
-Step                                       6 cores (2 to 7)  2 cores (0 and 1)
-=========================================  ================  ================
-Set-up (packages, virtual environment)     23                33
-``make lint``, in the background           239               378
-``make elab``, in the background           22                26
-``make unit-sv``, in the background        3                 5
-``make coverage``, in the background       1,660             4,291
-``make test``                              1,802             5,846
-``make mutants``                           791               3,676 (failed)
-``make formal``                            921               1,314
-Whole run                                  3,537             10,869
-=========================================  ================  ================
+=====================================  ================  =================
+Step                                   6 cores (2 to 7)  2 cores (0 and 1)
+=====================================  ================  =================
+``make lint``, in the background       155               146
+``make elab``, in the background       11                11
+``make unit-sv``, in the background    2                 1
+``make coverage``, in the background   1,222             not run
+``make test``                          944               1,489
+``make mutants``                       401               not run
+``make formal``                        434               530
+Whole run                              1,790             2,032
+=====================================  ================  =================
 
-The six-core run ended with ``322 passed, 0 failed``. The two-core run ended
-with ``321 passed, 1 failed``, the failure being mutant m05 below. On two
-cores the whole run took 181 minutes, and ``make test`` with the coverage
-run beside it already took 98 minutes, so keeping every test and check
-there needs the tests themselves to use less CPU. On six cores it took 59
-minutes, against the 30 aimed at on 8.
+The six-core run ended with ``336 passed, 0 failed`` and the two-core run
+with ``333 passed, 0 failed``, after listing ``make coverage`` and
+``make mutants`` as not run. On two cores the subset took 34 minutes, where
+the whole run had taken 181 minutes before the tests were made cheaper and
+the proofs faster. The jobs of ``make test`` used about 2,900 s of CPU on
+two cores, against 7,132 s in that earlier run, mostly because the testbench
+now drives its clocks and signals through the simulator interface. The whole
+run on two cores, with the coverage run and the mutants, was not timed on
+this commit, so six cores stays the smallest count known to fit.
 
-The proofs ran as follows (seconds, ``make formal``):
+The proofs took 2 to 7 s for the egress, the filter and the write side, 91
+to 113 s for the tracker's ``entries``, ``order``, ``response`` and
+``cover`` tasks and 432 s for its ``drain`` task on six cores (``make
+formal``).
 
-=======================  ========  ========
-Task                     6 cores   2 cores
-=======================  ========  ========
-filter ``exclusive``     5         3
-mem ``ahead``            6         126
-egress                   15        20
-tracker ``entries``      174       165
-tracker ``order``        185       204
-tracker ``response``     201       214
-tracker ``cover``        198       202
-tracker ``drain``        915       979
-=======================  ========  ========
-
-The write side's 126 s on two cores is the old ``abc pdr`` harness.
-
-In the two-core run the bound proof of mutant m05 still used the ``abc pdr``
-harness and was stopped after 53 minutes, so that run's mutant step
-failed and its time holds those 53 minutes. With the k-induction harness the
-same proof takes 6 s. The run's ``make formal`` also ran the old harness.
-
-The two-core subset was timed in one more run of ``.ci/run`` from a fresh
-clone with an empty ``HOME``, on cores 0 and 1 (``taskset -c 0,1``) of the
-shared machine at a load average of 11 to 21. It ended with
-``320 passed, 0 failed`` and one expected failure, and listed
-``make coverage`` and ``make mutants`` as not run.
-
-==========================  ========
-Step                        2 cores
-==========================  ========
-Set-up                      24
-``make lint``               157
-``make elab``               17
-``make unit-sv``            3
-``make test``               2,797
-``make formal``             903
-Whole run                   3,724
-==========================  ========
-
-The jobs of ``make test`` used 4,189 s of CPU there, against 7,132 s in the
-earlier two-core run, and the tracker's ``drain`` proof took 704 s. The
-coverage run, left out there, used 4,127 s of CPU in builds and jobs in the
-run below, so on two cores it would add about 35 minutes.
-
-In the first two runs the coverage builds shared one build per design, at 64
-trackers and 512 filter sets. The coverage run now also builds both tops
-with 64 filter sets for the 64-set jobs. In the ``make coverage`` run of the
-figures under Coverage (``JOBS=4``, ``taskset -c 2-7`` beside other work at a
-load average of about 20) the four top builds took 463 to 593 s (387 to
-429 s CPU), and the whole target took 1,581 s. Peak memory is the resident
-size of the largest process of the build (Verilator or one of its two
-compiler processes).
-
-==============  ===========  ===========  ========
-Coverage build  6 cores      2 cores      Peak MiB
-==============  ===========  ===========  ========
-``ak_dcoh_1h``  1,077 / 627  1,194 / 652  668
-``ak_dcoh_2h``  1,137 / 670  995 / 710    680
-``tb_accel``    176 / 104    216 / 107    371
-``tb_accel``    190 / 105    223 / 111    370
-``tb_amo``      101 / 53     121 / 53     370
-``tb_bias``     150 / 87     181 / 89     370
-``tb_filter``   204 / 122    269 / 134    371
-``tb_filter``   253 / 152    280 / 139    370
-``tb_snoop``    176 / 104    299 / 136    370
-``tb_snoop``    201 / 116    314 / 144    371
-``tb_tracker``  452 / 254    497 / 233    598
-==============  ===========  ===========  ========
+The coverage run builds both tops at 64 trackers and 512 filter sets, and
+again with 64 filter sets for the 64-set jobs, and each unit bench once per
+parameter set. On six cores the four top builds took 598 to 662 s (335 to
+366 s CPU, 630 to 665 MiB), the tracker bench's 242 s and the other benches'
+55 to 131 s. Peak memory is the resident size of the largest process of a
+build (Verilator or one of its two compiler processes).
 
 The jobs follow, slowest first on two cores. "Main" is ``make test`` and
 "cov" is ``make coverage``. Peak memory is the largest resident size of a
-job's processes in the six-core run. Every full-size module run stayed
-under 810 MiB, so the 2 GiB a job that ``.ci/run`` and the Makefile allow
-leaves room for a coverage build's two compiler processes.
+job's processes in the six-core run. Every full-size module run stayed under
+830 MiB, so the 2 GiB a job that ``.ci/run`` and the Makefile allow leaves
+room for a coverage build's two compiler processes.
 
 ==================================  =============  =============  ============  ============  ========
 Job                                 Main, 6 cores  Main, 2 cores  Cov, 6 cores  Cov, 2 cores  Peak MiB
 ==================================  =============  =============  ============  ============  ========
-``test_two_host[2h]``               731 / 423      1,047 / 445    left out      left out      771
-``test_throughput[1h]``             431 / 269      648 / 311      left out      left out      791
-``test_tracker[tracker-256]``       395 / 226      643 / 292      left out      left out      462
-``test_protocol_cases[2h]``         419 / 247      577 / 280      252 / 132     294 / 147     784
-``test_accel_port[1h]``             448 / 255      445 / 273      left out      left out      800
-``test_atomics[1h]``                401 / 240      549 / 261      317 / 171     370 / 183     783
-``test_backpressure[1h]``           363 / 225      498 / 252      206 / 115     209 / 104     793
-``test_capacity[2h-sets64]``        365 / 215      476 / 236      left out      left out      775
-``test_isolation[2h]``              382 / 229      460 / 230      left out      left out      770
-``test_ordering[1h]``               396 / 218      192 / 190      141 / 75      143 / 71      793
-``test_acceptance[1h]``             310 / 181      359 / 186      80 / 44       81 / 41       799
-``test_registers[2h]``              351 / 186      179 / 178      170 / 96      196 / 97      772
-``test_bad_input[1h]``              258 / 142      411 / 150      144 / 80      148 / 76      785
-``test_registers[1h]``              331 / 186      150 / 149      147 / 80      144 / 72      799
-``test_capacity[1h-sets64]``        234 / 139      290 / 144      left out      left out      796
-``test_page_bias[2h-clear]``        171 / 115      138 / 137      left out      left out      778
-``test_page_bias[2h-cache]``        169 / 112      137 / 136      102 / 57      158 / 76      777
-``test_snoop[1h]``                  191 / 118      276 / 136      83 / 45       95 / 46       797
-``test_page_bias[2h-rate-mix]``     141 / 131      132 / 132      left out      left out      784
-``test_page_bias[1h-cache]``        242 / 133      129 / 128      83 / 45       114 / 57      796
-``test_snoop[2h]``                  186 / 116      251 / 125      96 / 52       110 / 55      770
-``test_gap_lane_rate[2h]``          178 / 106      241 / 120      left out      left out      781
-``test_page_bias[2h-review]``       119 / 100      119 / 119      left out      left out      779
-``test_page_bias[1h-clear]``        213 / 116      119 / 118      76 / 42       104 / 51      781
-``test_page_bias[1h-rate-random]``  202 / 110      118 / 117      left out      left out      795
-``test_page_bias[1h-rate-mix]``     213 / 114      113 / 113      left out      left out      792
-``test_acceptance[2h]``             173 / 105      112 / 112      left out      left out      784
-``test_tracker[tracker-64]``        170 / 91       222 / 110      99 / 55       124 / 62      261
-``test_gap_coherence[2h]``          99 / 99        114 / 109      left out      left out      781
-``test_snoop_errors[2h]``           166 / 98       221 / 109      65 / 35       86 / 43       766
-``test_gap_coherence[1h]``          88 / 87        111 / 108      left out      left out      803
-``test_page_bias[1h-rate-same]``    164 / 89       106 / 105      left out      left out      796
-``test_gap_registers[1h]``          69 / 69        102 / 95       61 / 36       103 / 50      786
-``test_gap_isolation[2h]``          70 / 69        98 / 94        left out      left out      777
-``test_gap_registers[2h]``          64 / 63        100 / 93       57 / 34       103 / 50      780
-``test_page_bias[2h-flip]``         138 / 73       87 / 85        left out      left out      774
-``test_memory_errors[1h]``          140 / 85       85 / 84        74 / 39       63 / 31       787
-``test_page_bias[1h-flip]``         154 / 84       85 / 84        left out      left out      786
-``test_snoop_engine[snoop-2h]``     128 / 73       164 / 82       79 / 45       85 / 48       147
-``test_page_bias[1h-review]``       171 / 95       82 / 82        left out      left out      797
-``test_review[2h]``                 141 / 74       164 / 77       130 / 70      128 / 63      512
-``test_reset[1h]``                  139 / 78       74 / 74        42 / 21       34 / 17       800
-``test_accel_port[1h-coverage]``    coverage only  coverage only  129 / 71      144 / 72      106
-``test_amo[amo]``                   116 / 60       136 / 68       52 / 29       73 / 37       94
-``test_snoop_engine[snoop-1h]``     95 / 57        124 / 63       40 / 25       71 / 35       139
-``test_gap_lane_rate[1h]``          56 / 56        65 / 62        left out      left out      786
-``test_filter[filter-4096]``        75 / 46        117 / 58       left out      left out      188
-``test_gap_set_invalidation[2h]``   41 / 42        53 / 52        27 / 15       44 / 21       776
-``test_coherent_limits[1h]``        51 / 43        49 / 49        28 / 15       41 / 19       789
-``test_isolation[2h-sets64]``       74 / 43        90 / 45        left out      left out      780
-``test_filter[filter-512]``         42 / 25        70 / 35        41 / 22       43 / 21       150
-``test_bias[bias]``                 49 / 31        66 / 33        40 / 21       43 / 22       146
-``test_accel[accel]``               44 / 25        62 / 31        21 / 12       28 / 14       153
-``test_isolation[2h-trackers64]``   68 / 36        31 / 31        left out      left out      507
-``test_accel[accel-24]``            43 / 24        55 / 27        32 / 17       34 / 17       140
-``test_smoke[2h]``                  16 / 20        15 / 24        8 / 5         6 / 5         778
-``test_reset_idle[2h]``             19 / 19        26 / 24        12 / 6        19 / 9        778
-``test_smoke[1h]``                  19 / 24        25 / 24        7 / 4         10 / 5        801
-``test_reset_idle[1h]``             22 / 22        24 / 24        11 / 6        20 / 9        787
-``test_filter[filter-64]``          40 / 24        43 / 21        31 / 16       32 / 17       148
+``test_two_host[2h]``               375 / 210      291 / 236      169 / 91      not run       786
+``test_throughput[1h]``             274 / 150      159 / 157      left out      not run       821
+``test_bad_input[1h]``              160 / 79       139 / 91       49 / 31       not run       822
+``test_capacity[2h-sets64]``        220 / 116      124 / 124      130 / 71      not run       784
+``test_accel_port[1h]``             192 / 116      119 / 119      40 / 32       not run       821
+``test_atomics[1h]``                193 / 118      104 / 103      109 / 71      not run       819
+``test_backpressure[1h]``           234 / 122      103 / 101      70 / 44       not run       824
+``test_protocol_cases[2h]``         132 / 82       94 / 93        94 / 57       not run       789
+``test_isolation[2h]``              160 / 101      90 / 90        37 / 21       not run       785
+``test_tracker[tracker-256]``       215 / 110      90 / 90        left out      not run       480
+``test_capacity[1h-sets64]``        148 / 76       82 / 81        114 / 61      not run       795
+``test_ordering[1h]``               122 / 78       80 / 80        35 / 34       not run       822
+``test_acceptance[1h]``             136 / 82       72 / 72        26 / 20       not run       823
+``test_gap_coherence[2h]``          136 / 79       65 / 65        69 / 38       not run       798
+``test_gap_lane_rate[2h]``          105 / 63       62 / 61        left out      not run       794
+``test_page_bias[2h-rate-mix]``     133 / 72       54 / 54        left out      not run       784
+``test_registers[1h]``              85 / 52        53 / 53        40 / 35       not run       820
+``test_page_bias[1h-rate-mix]``     112 / 62       51 / 51        left out      not run       822
+``test_registers[2h]``              93 / 56        50 / 50        52 / 42       not run       784
+``test_page_bias[1h-rate-random]``  117 / 66       48 / 47        left out      not run       815
+``test_snoop[2h]``                  86 / 51        48 / 48        39 / 23       not run       786
+``test_page_bias[2h-clear]``        106 / 57       47 / 47        88 / 48       not run       780
+``test_page_bias[2h-cache]``        119 / 64       46 / 46        61 / 33       not run       786
+``test_page_bias[1h-clear]``        99 / 57        46 / 46        30 / 20       not run       822
+``test_acceptance[2h]``             93 / 58        45 / 44        25 / 19       not run       793
+``test_page_bias[1h-rate-same]``    101 / 55       45 / 45        left out      not run       817
+``test_gap_coherence[1h]``          115 / 62       44 / 43        55 / 29       not run       824
+``test_snoop[1h]``                  81 / 49        44 / 44        34 / 20       not run       815
+``test_page_bias[2h-review]``       94 / 51        43 / 43        59 / 32       not run       787
+``test_page_bias[1h-cache]``        111 / 62       40 / 40        26 / 24       not run       815
+``test_snoop_errors[2h]``           72 / 40        36 / 36        31 / 16       not run       783
+``test_amo[amo]``                   51 / 25        34 / 32        26 / 13       not run       92
+``test_tracker[tracker-64]``        72 / 35        34 / 33        48 / 25       not run       268
+``test_gap_registers[1h]``          68 / 38        32 / 32        36 / 20       not run       806
+``test_gap_isolation[2h]``          54 / 32        32 / 32        37 / 22       not run       786
+``test_page_bias[1h-review]``       72 / 41        31 / 30        41 / 23       not run       809
+``test_page_bias[2h-flip]``         71 / 38        29 / 29        34 / 19       not run       789
+``test_memory_errors[1h]``          71 / 43        29 / 29        19 / 16       not run       817
+``test_reset[1h]``                  57 / 34        29 / 28        9 / 8         not run       819
+``test_gap_registers[2h]``          70 / 37        27 / 27        37 / 20       not run       786
+``test_snoop_engine[snoop-2h]``     53 / 27        26 / 26        36 / 25       not run       146
+``test_page_bias[1h-flip]``         49 / 28        26 / 26        15 / 15       not run       815
+``test_snoop_engine[snoop-1h]``     42 / 22        21 / 21        27 / 16       not run       143
+``test_gap_lane_rate[1h]``          48 / 28        21 / 21        left out      not run       814
+``test_review[2h]``                 49 / 24        21 / 20        63 / 32       not run       521
+``test_filter[filter-4096]``        39 / 21        20 / 20        left out      not run       184
+``test_isolation[2h-trackers64]``   39 / 21        18 / 18        left out      not run       523
+``test_isolation[2h-sets64]``       41 / 24        18 / 18        21 / 13       not run       790
+``test_gap_set_invalidation[2h]``   35 / 19        17 / 17        15 / 7        not run       789
+``test_coherent_limits[1h]``        35 / 20        14 / 14        14 / 7        not run       810
+``test_bias[bias]``                 23 / 12        11 / 11        19 / 10       not run       145
+``test_accel[accel-24]``            21 / 10        11 / 11        12 / 7        not run       138
+``test_accel[accel]``               22 / 11        10 / 10        16 / 8        not run       157
+``test_filter[filter-512]``         19 / 11        9 / 9          14 / 8        not run       150
+``test_reset_idle[2h]``             18 / 10        8 / 8          8 / 5         not run       793
+``test_filter[filter-64]``          19 / 9         8 / 8          10 / 5        not run       155
+``test_reset_idle[1h]``             17 / 10        8 / 8          7 / 4         not run       823
+``test_smoke[1h]``                  19 / 10        8 / 8          5 / 3         not run       822
+``test_smoke[2h]``                  12 / 9         7 / 8          6 / 3         not run       781
 ==================================  =============  =============  ============  ============  ========
