@@ -207,10 +207,11 @@ only compute parameters.
   every run.
 - The layout target (`make pnr`), the equivalence check of a routed netlist
   and the gate-level checks are not written.
-- Under Verilator some seeds other than the seed 1 of CI stop at time zero
-  on checker assertions (`a_quiet_in_reset` in the egress and ingress
-  checkers, `a_read_data` in the single-port RAM checker) before the
-  testbench has driven reset.
+- The unit benches (`dv/unit`) still start their clocks high and drive
+  reset after the first evaluation, so under Verilator with some random start
+  values they may see a clock edge before reset, as the top-level benches did
+  before they drove reset and the clock low from time zero. They were not
+  run under Verilator with seeds other than 1.
 - The tests that flip bits of a filter word (the directed benches'
   `inject_filter_error`, `test_gap_set_invalidation`, `test_gap_isolation`,
   `test_gap_coherence` and `test_review`) do not wait until no pass holds the
@@ -265,10 +266,10 @@ only compute parameters.
   `BIAS_CLEAR` first (except the clear test), to keep each job short. No test
   puts a table read on the AXI ID of outstanding tracker reads on purpose.
 - The tracker's own bench at 256 entries (`test_tracker[tracker-256]`) took
-  395 s in the six-core CI run and 643 s in the two-core run, against the
-  3 minutes a job should take. Beside the old bench on the same RTL at a
-  load average of about 11, its last speed-up took it from 271 s to 208 s.
-  It was not timed on an idle machine.
+  254 s in the six-core CI run and 90 s in the two-core run, against the
+  3 minutes a job should take. Most of a full-size job's time is the
+  simulator evaluating the tracker's loops over every entry (see the
+  verification flow notes).
 - Found in the synthesis log, not by a test: after power-up the netlist can
   hold an unknown value in the tracker's `merge_rejected_q` where the RTL
   has a known one, because the select of its two equal arms comes from
@@ -287,11 +288,11 @@ only compute parameters.
 - The memory agent's channels are still the testbench's own AXI4 slave, not
   cocotbext-axi. Its R and B sources cannot keep the reorder-at-handshake
   behaviour on cocotbext-axi's sources, and AW, W and AR were not moved.
-- The scripts are longer than a few short files: the test runner has 468
+- The scripts are longer than a few short files: the test runner has 479
   lines, the mutant runner and mutator 402, and the synthesis script 295.
 - On fewer than six cores CI runs a subset and leaves out the reduced-size
   coverage run and the mutants, so a two-core CI does not run the tests at
-  the layout size. On two cores (`taskset -c 0,1`, beside other work) the
-  subset took 62 minutes, where the whole run had taken 181 before. No core
-  count between two and six was timed. See the time table in
-  `doc/verification_flow.rst`.
+  the layout size. On two cores (`taskset -c 0,1`, beside a six-core run)
+  the subset took 34 minutes, where the whole run had taken 181 before the
+  tests were made cheaper. The whole run on fewer than six cores was not
+  timed again. See the time table in `doc/verification_flow.rst`.
