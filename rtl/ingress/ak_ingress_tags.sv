@@ -25,22 +25,38 @@ module ak_ingress_tags
   logic [HostTagWidth-1:0] ndr_release_tag_q;
   logic                    drs_release_q;
   logic [HostTagWidth-1:0] drs_release_tag_q;
+  logic                    req_on_ndr;  // Req tag equals the arriving NDR release
+  logic                    req_on_drs;
+  logic                    rwd_on_ndr;
+  logic                    rwd_on_drs;
+  logic                    ndr_retaken;  // arriving release taken again at once
+  logic                    drs_retaken;
   logic                    req_released;
   logic                    rwd_released;
   logic                    same_tag;
 
+  // ARRIVING RELEASES
+  // Only a tag compare sits between the egress release registers and the
+  // lookup. The decode into the bitmap waits for the release registers below.
+  assign req_on_ndr  = ndr_clear_valid && ndr_clear_tag == req_tag;
+  assign req_on_drs  = drs_clear_valid && drs_clear_tag == req_tag;
+  assign rwd_on_ndr  = ndr_clear_valid && ndr_clear_tag == rwd_tag;
+  assign rwd_on_drs  = drs_clear_valid && drs_clear_tag == rwd_tag;
+  assign ndr_retaken = (req_take && req_on_ndr) || (rwd_take && rwd_on_ndr);
+  assign drs_retaken = (req_take && req_on_drs) || (rwd_take && rwd_on_drs);
+
   // RELEASE REGISTERS
-  // Releases come late from the egress send logic, so they are registered
-  // before the 1,024-way decode and land in in_use_q one cycle later. A tag
-  // is still in flight in the cycle of its release, so a handshake of that
-  // cycle is a reuse and every release lands.
+  // A release is registered before the 1,024-way decode and lands in
+  // in_use_q one cycle after it arrives. A tag taken again in the arrival
+  // cycle belongs to the new request, so its release is dropped here rather
+  // than clearing the new holder's bit.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ndr_release_q <= 1'b0;
       drs_release_q <= 1'b0;
     end else begin
-      ndr_release_q <= ndr_clear_valid;
-      drs_release_q <= drs_clear_valid;
+      ndr_release_q <= ndr_clear_valid && !ndr_retaken;
+      drs_release_q <= drs_clear_valid && !drs_retaken;
     end
   end
 
@@ -50,12 +66,15 @@ module ak_ingress_tags
   end
 
   // LOOKUP
-  // A registered release already counts as free, so the lookup sees the same
-  // state as with a release applied at once. Of a Req and an RwD with the
-  // same tag in one cycle, the RwD is the reuse.
-  assign req_released = (ndr_release_q && ndr_release_tag_q == req_tag) ||
+  // A tag is in flight in the egress cycle that sends its response, so a
+  // handshake of that cycle is a reuse. From the next cycle on, the arriving
+  // and the registered release both count as free. Of a Req and an RwD with
+  // the same tag in one cycle, the RwD is the reuse.
+  assign req_released = req_on_ndr || req_on_drs ||
+      (ndr_release_q && ndr_release_tag_q == req_tag) ||
       (drs_release_q && drs_release_tag_q == req_tag);
-  assign rwd_released = (ndr_release_q && ndr_release_tag_q == rwd_tag) ||
+  assign rwd_released = rwd_on_ndr || rwd_on_drs ||
+      (ndr_release_q && ndr_release_tag_q == rwd_tag) ||
       (drs_release_q && drs_release_tag_q == rwd_tag);
   assign same_tag = req_take && req_tag == rwd_tag;
   assign req_in_use = in_use_q[req_tag] && !req_released;
