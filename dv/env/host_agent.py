@@ -181,6 +181,7 @@ class HostAgent:
         self.accepted = {ch: 0 for ch in INBOUND}
         self.received = {ch: 0 for ch in OUTBOUND}
         self.outstanding = set()  # tags the host waits on
+        self.start_from = {ch: 0 for ch in INBOUND}  # first edge at which a message may be driven
         for port in self.ports.values():
             port.forget()
 
@@ -215,6 +216,11 @@ class HostAgent:
 
     def idle(self):
         return not any(self.queues.values()) and not any(self.driving.values()) and not self.answers
+
+    def hold_inbound(self, channel, cycle):
+        """Drive no new message on the channel before the edge of `cycle`, so
+        that its next handshake comes at cycle + 1 at the earliest."""
+        self.start_from[channel] = cycle
 
     def set_credit_return(self, enabled):
         for ch in OUTBOUND:
@@ -694,7 +700,11 @@ class HostAgent:
                 continue
             queue = self.queues[ch]
             pool = self._next_pool(ch)
-            start = pool is not None and (ch == "birsp" or self.rng.random() < self.config.send_probability)
+            start = (
+                pool is not None
+                and cycle >= self.start_from[ch]
+                and (ch == "birsp" or self.rng.random() < self.config.send_probability)
+            )
             if not start:
                 port.drive("valid", 0)
                 continue
