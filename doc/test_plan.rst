@@ -104,6 +104,8 @@ Tests
    "", "``test_faults_mixed_in_random_traffic``", "1H", "1% faults in random traffic, every fault in the log"
    "", "``test_error_log_overflow``", "1H", "32 entries held in order, lost count, overflow bit, sticky bits"
    "", "``test_reuse_waiting_in_ingress``", "1H", "a reuse held in the Req FIFO behind a lane at its quota is dropped and logged although its tag is answered meanwhile"
+   "``test_tag_turnaround``", "``test_request_in_cycle_after_response``", "1H, 2H", "on each host, an ``RD`` on Req and a ``WR`` on RwD sent in the cycle after the NDR of a ``WR`` or the DRS of an ``RD`` with the same tag are new requests, answered once with the right data and not logged. The gap is measured at the ports"
+   "", "``test_request_two_cycles_after_response``", "1H, 2H", "the same requests one cycle later"
    "``test_memory_errors``", "``test_read_poison``", "1H", "stored poison returned on DRS and logged"
    "``test_memory_errors``", "``test_cacheable_read_of_poisoned_line``", "1H", "``RD_S`` and ``RD_E`` of a line stored with poison get poisoned data with ``GrantI``"
    "", "``test_atomic_on_poisoned_line``", "1H", "an atomic on a poisoned line or read returns poison and writes nothing"
