@@ -23,8 +23,12 @@ module ak_ingress_tags
   logic [    TagCount-1:0] clear_mask;
   logic                    ndr_release_q;
   logic [HostTagWidth-1:0] ndr_release_tag_q;
+  logic                    ndr_retaken_q;
+  logic                    ndr_landing;  // registered release that clears its bit
   logic                    drs_release_q;
   logic [HostTagWidth-1:0] drs_release_tag_q;
+  logic                    drs_retaken_q;
+  logic                    drs_landing;
   logic                    req_on_ndr;  // Req tag equals the arriving NDR release
   logic                    req_on_drs;
   logic                    rwd_on_ndr;
@@ -48,15 +52,20 @@ module ak_ingress_tags
   // RELEASE REGISTERS
   // A release is registered before the 1,024-way decode and lands in
   // in_use_q one cycle after it arrives. A tag taken again in the arrival
-  // cycle belongs to the new request, so its release is dropped here rather
-  // than clearing the new holder's bit.
+  // cycle belongs to the new request, so that release must not land. The
+  // mask has a register of its own, because folding it into the release
+  // register's input slowed the Req handshake into its FIFO in synthesis.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ndr_release_q <= 1'b0;
       drs_release_q <= 1'b0;
+      ndr_retaken_q <= 1'b0;
+      drs_retaken_q <= 1'b0;
     end else begin
-      ndr_release_q <= ndr_clear_valid && !ndr_retaken;
-      drs_release_q <= drs_clear_valid && !drs_retaken;
+      ndr_release_q <= ndr_clear_valid;
+      drs_release_q <= drs_clear_valid;
+      ndr_retaken_q <= ndr_retaken;
+      drs_retaken_q <= drs_retaken;
     end
   end
 
@@ -65,17 +74,20 @@ module ak_ingress_tags
     drs_release_tag_q <= drs_clear_tag;
   end
 
+  assign ndr_landing = ndr_release_q && !ndr_retaken_q;
+  assign drs_landing = drs_release_q && !drs_retaken_q;
+
   // LOOKUP
   // A tag is in flight in the egress cycle that sends its response, so a
   // handshake of that cycle is a reuse. From the next cycle on, the arriving
   // and the registered release both count as free. Of a Req and an RwD with
   // the same tag in one cycle, the RwD is the reuse.
   assign req_released = req_on_ndr || req_on_drs ||
-      (ndr_release_q && ndr_release_tag_q == req_tag) ||
-      (drs_release_q && drs_release_tag_q == req_tag);
+      (ndr_landing && ndr_release_tag_q == req_tag) ||
+      (drs_landing && drs_release_tag_q == req_tag);
   assign rwd_released = rwd_on_ndr || rwd_on_drs ||
-      (ndr_release_q && ndr_release_tag_q == rwd_tag) ||
-      (drs_release_q && drs_release_tag_q == rwd_tag);
+      (ndr_landing && ndr_release_tag_q == rwd_tag) ||
+      (drs_landing && drs_release_tag_q == rwd_tag);
   assign same_tag = req_take && req_tag == rwd_tag;
   assign req_in_use = in_use_q[req_tag] && !req_released;
   assign rwd_in_use = (in_use_q[rwd_tag] && !rwd_released) || same_tag;
@@ -90,8 +102,8 @@ module ak_ingress_tags
     for (int unsigned tag = 0; tag < TagCount; tag++) begin
       set_mask[tag] = (req_take && req_tag == HostTagWidth'(tag)) ||
           (rwd_take && rwd_tag == HostTagWidth'(tag));
-      clear_mask[tag] = (ndr_release_q && ndr_release_tag_q == HostTagWidth'(tag)) ||
-          (drs_release_q && drs_release_tag_q == HostTagWidth'(tag));
+      clear_mask[tag] = (ndr_landing && ndr_release_tag_q == HostTagWidth'(tag)) ||
+          (drs_landing && drs_release_tag_q == HostTagWidth'(tag));
     end
   end
 

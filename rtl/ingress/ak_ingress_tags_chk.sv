@@ -156,16 +156,16 @@ module ak_ingress_tags_chk
       ndr_clear_valid && drs_clear_valid |-> ndr_clear_tag != drs_clear_tag)
   else $error("ak_ingress_tags: one tag released on NDR and DRS together");
 
-  // RELEASE REGISTERS
-  a_ndr_release_register :
+  // PENDING RELEASES
+  a_ndr_release_landing :
   assert property (@(posedge clk) disable iff (!rst_n)
       ndr_release == ndr_pending_q && (!ndr_pending_q || ndr_release_tag == ndr_pending_tag_q))
-  else $error("ak_ingress_tags: NDR release register disagrees with the arrivals");
+  else $error("ak_ingress_tags: NDR release landing disagrees with the arrivals");
 
-  a_drs_release_register :
+  a_drs_release_landing :
   assert property (@(posedge clk) disable iff (!rst_n)
       drs_release == drs_pending_q && (!drs_pending_q || drs_release_tag == drs_pending_tag_q))
-  else $error("ak_ingress_tags: DRS release register disagrees with the arrivals");
+  else $error("ak_ingress_tags: DRS release landing disagrees with the arrivals");
 
   // A taken tag is marked in the next two cycles, whether it was free or the
   // message is a reuse. A release that arrives with the handshake belongs to
