@@ -257,13 +257,13 @@ Tags
 ~~~~
 
 Each host has one space of 1,024 tags shared by Req and RwD. A tag is in
-flight from the handshake of its message until the handshake of its response
-on NDR or DRS. A message whose tag is in flight is a reuse. It is dropped with
-no response and logged, whatever else is wrong with it, and the request
-already holding the tag is not affected. The check is made in ingress some
-cycles after the handshake. When the response of the tag leaves fewer than 32
-cycles after the handshake of the reusing message, the block may treat that
-message either as a reuse or as a new request.
+flight from the handshake of its message through the cycle of the handshake of
+its response on NDR or DRS. A message whose tag is in flight is a reuse. It is
+dropped with no response and logged, whatever else is wrong with it, and the
+request already holding the tag is not affected. The check is made in ingress
+at the handshake. When the response of the tag leaves fewer than 32 cycles
+after the handshake of the reusing message, the block may treat that message
+either as a reuse or as a new request.
 
 When the first message and the reuse arrive on different channels of one
 host, and the reuse arrives before the first message was allocated or
