@@ -448,21 +448,22 @@ ingress list. The unit ran as top ``ak_host_ingress`` with ``TWO_HOSTS=1``, as t
 for host 0. It has no ``TRACKERS`` or ``FILTER_SETS`` parameter, so those two settings were left
 out. The port delays of the constraints apply to the unit's ports. The before column holds the RTL
 ahead of both changes, the after column the RTL with both, and the fixed column the RTL with the
-bitmap update rewritten as described below. Every run had the clock in reach.
+bitmap update rewritten as described below. The release column is the current RTL, whose lookup
+also takes a release arriving from egress as free. Every run had the clock in reach.
 
-=====================  ========  ========  ========
-Ingress                Before    After     Fixed
-=====================  ========  ========  ========
-Cells                  78,679    83,602    76,566
-Registers              20,545    20,599    20,599
-Area (um2)             15,724    16,141    15,616
-Macro area (um2)       4,207     4,207     4,207
-Worst slack (ps)       -247.8    -225.4    -222.2
-Total negative (ps)    -1,741    -23,289   -1,190
-Failing endpoints      12        257       11
-Failing groups         1         2         1
-Estimated slack (ps)   +11       +7        +16
-=====================  ========  ========  ========
+=====================  ========  ========  ========  ========
+Ingress                Before    After     Fixed     Release
+=====================  ========  ========  ========  ========
+Cells                  78,679    83,602    76,566    76,893
+Registers              20,545    20,599    20,599    20,601
+Area (um2)             15,724    16,141    15,616    15,624
+Macro area (um2)       4,207     4,207     4,207     4,207
+Worst slack (ps)       -247.8    -225.4    -222.2    -194.2
+Total negative (ps)    -1,741    -23,289   -1,190    -1,267
+Failing endpoints      12        257       11        12
+Failing groups         1         2         1         1
+Estimated slack (ps)   +11       +7        +16       -10
+=====================  ========  ========  ========  ========
 
 The two changes added one failing group, the tag bitmap (``u_tags.in_use_q``), with 246 endpoints
 at -143.6 ps and 23 cells from the Req tag port. The set mask was built by writing the RwD tag's
@@ -480,11 +481,25 @@ opcode paths into ready stayed in budget, so the FIFO full flags were not regist
 path from the RwD opcode port meets the clock by 151.9 ps (398.5 ps before the changes), and the
 worst from the Req opcode port by 575.7 ps (842.6 ps before).
 
+A tag release reaches ingress one cycle after its response leaves egress. The lookup compares the
+Req and RwD tags with the arriving release, so a request handshaked in that cycle is taken as new.
+The bitmap decode is fed from the release registers. A release whose tag is taken again in
+its arrival cycle is masked there by a register of its own (``ndr_retaken_q``, ``drs_retaken_q``).
+With the path reports, the worst path from the release ports runs through the lookup into the Req
+FIFO and meets the clock by 968.2 ps. The worst path into the bitmap starts at the Req tag port and
+meets it by 728.2 ps, and the worst into the retaken registers by 1,132.2 ps. The opcode paths
+meet it by 540.1 ps (Req) and 148.1 ps (RwD). With the retaken term folded into the input of the
+release register instead, the worst slack was -206.5 ps, but synthesis buffered the Req handshake
+through slower stages and the path from the Req opcode port into the Req FIFO missed by 83.9 ps.
+
 The remaining failing group is the window offset register (``u_decode.u_window.offset_q``) from
-the configuration port, in all three runs. Neither change touches it, and its slack moved by
-25.6 ps between the runs as described under Repeatable figures. The fixed RTL passed
+the configuration port, in all four runs. None of the changes touches it, and its slack moved by
+up to 53.6 ps between the runs as described under Repeatable figures. The fixed RTL passed
 ``make lint`` and the directed tests for bad input, smoke, reset, backpressure, acceptance, snoop
 errors and page bias review, with seed 1, at full size and with ``TRACKERS=64 FILTER_SETS=512``.
+The release RTL passed ``make lint``, ``make elab`` and the tests for bad input and tag turnaround
+at both sizes, and for ordering, atomics, smoke, acceptance and the coherent random mix at full
+size, with seed 1.
 
 Repeatable figures
 ------------------
