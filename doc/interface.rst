@@ -706,19 +706,37 @@ device-biased (1).
   for it to read 0, before setting ``CTRL.ENABLE``. The clear writes every
   line of the table in full, with the poison flag clear, and reads 0 once
   every write response has returned. A clear started during a flip, or while
-  a write back of a bad read is outstanding, begins when that ends, and no
-  flip starts while it runs.
+  a write-back of a bad read is outstanding, begins when that ends, and no
+  flip starts while it runs. Write-backs still waiting are issued after the
+  clear.
 - The bias cache holds 1,024 table lines (256 sets of 4 ways), 64 pages each.
   It is emptied by reset, at the end of a clear and when ``BIAS_BASE`` or
   ``BIAS_SIZE`` changes.
 - A read of the table that returns poison, ``SLVERR`` or ``DECERR`` makes
   every page of that table line host-biased, and the line is written back to
-  the table as host bias. The write back is one full-line write of zeros with
-  the poison flag clear. No later read of that table line is issued before
-  the write's response has returned, so a read after the line has left the
-  bias cache finds host bias. A page of the line that flips while the write
-  back waits keeps the byte of its flip, because the write's ``WSTRB`` leaves
-  that byte out.
+  the table as host bias. The write-back is one write of zeros with the poison
+  flag clear, to the DPA that the read used. No later read of that DPA is
+  issued before the write-back's response has returned, so a read after the
+  line has left the bias cache finds host bias.
+- A write of ``BIAS_BASE`` or ``BIAS_SIZE`` does not move a pending
+  write-back. It still writes the table that its line was read from, and only
+  reads of that same DPA wait for it.
+- Write-backs are issued one at a time, in the order their reads returned. A
+  write-back is never issued between a flip's table write and the end of that
+  flip, and otherwise goes ahead of the next flip's table write. It therefore
+  waits for at most 15 other table writes: the write-backs ahead of it (7 at
+  most) and one flip's table write before each of them and before itself. It
+  never waits for a flip's drain, probes or recalls, but it does wait for a
+  clear that is running.
+- A page of the line whose flip ends (is counted by event 7) after the bad
+  read returned keeps the byte of that flip. If the flip's table write comes first, the write-back's
+  ``WSTRB`` leaves that byte out, and if the write-back comes first, the flip
+  writes its byte after it. The table line then holds, with the poison flag
+  clear, the byte of the last flip of every such page and 0 in every other
+  byte. A flip that ended before the read was issued is part of what the read
+  returned, and is lost with the rest of the line. A flip that ends while the
+  read is outstanding makes the line be read again, and the first read gives
+  no write-back.
 - A bad table read is logged once per read as ``ElogBiasRead``, with source 3
   and the DPA of the table line. A table write that fails is logged as
   ``ElogMemWriteErr``, with the DPA of the written line for a flip or a write
