@@ -61,7 +61,13 @@ bind ak_bias_unit ak_bias_unit_chk u_ak_bias_unit_chk (
     .wr_byte           (mem.wr_byte),
     .elog_valid        (elog.valid),
     .elog_ready        (elog.ready),
-    .elog_entry        (elog.entry)
+    .elog_entry        (elog.entry),
+    .table_base        (table_base),
+    .clear_active      (clear_active),
+    .rewrite_push      (read_report_valid),
+    .rewrite_pending   (rewrite_pending),
+    .rewrite_busy      (rewrite_busy),
+    .wr_done_valid     (mem.wr_done_valid)
 );
 
 bind ak_bias_mem_split ak_bias_mem_split_chk u_ak_bias_mem_split_chk (

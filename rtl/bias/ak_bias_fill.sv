@@ -24,6 +24,10 @@ module ak_bias_fill
     input logic flip_bias,
     input logic stale_all,  // the table was cleared under every read in flight
 
+    // WRITE-BACKS OF BAD READS
+    input logic [BiasFillBuffers-1:0] read_held,  // the line's write-back is pending
+    input logic [RewriteCountWidth-1:0] rewrite_pending,
+
     // STATE
     output logic        [BiasFillBuffers-1:0]                       busy,
     output fill_state_e [BiasFillBuffers-1:0]                       state,
@@ -50,26 +54,16 @@ module ak_bias_fill
     output logic [TableLineWidth-1:0] cache_write_line,
     output logic [  PagesPerLine-1:0] cache_write_bits,
 
-    // ERROR REPORT
-    output logic                     report_valid,
-    output logic [LineAddrWidth-1:0] report_line,
-
-    // TABLE REWRITE OF BAD READS
-    input  logic                     rewrite_allowed,  // no flip or clear owns the write port
-    output logic                     rewrite_busy,     // write offered or outstanding
-    output logic                     wr_valid,
-    input  logic                     wr_ready,
-    output logic [LineAddrWidth-1:0] wr_line,
-    output logic [    LineBytes-1:0] wr_strobe,        // every byte, 0 for host bias
-    input  logic                     wr_done_valid,
-    input  logic                     wr_done_error,
-    output logic                     write_error,
-    output logic [LineAddrWidth-1:0] write_error_line
+    // BAD READS
+    output logic                       report_valid,
+    output logic [  LineAddrWidth-1:0] report_line,
+    output logic [DpaGranuleWidth-1:0] report_base,
+    output logic [ TableLineWidth-1:0] report_table_line
 );
 
   fill_state_e [BiasFillBuffers-1:0]                       state_q;
-  logic        [BiasFillBuffers-1:0]                       rewrite_q;  // bad read, table line not yet rewritten
   logic        [BiasFillBuffers-1:0][  TableLineWidth-1:0] line_q;
+  logic        [BiasFillBuffers-1:0][ DpaGranuleWidth-1:0] base_q;  // table base of the read
   logic        [BiasFillBuffers-1:0][    PagesPerLine-1:0] mask_q;
   logic        [BiasFillBuffers-1:0][    PagesPerLine-1:0] bits_q;
   logic        [BiasFillBuffers-1:0][WaiterCountWidth-1:0] count_q;
@@ -77,22 +71,37 @@ module ak_bias_fill
   logic        [BiasFillBuffers-1:0]                       written_q;
 
   // READ ISSUE
-  // The read on offer is held in a register, so its payload stays stable
-  // while the memory refuses it.
+  // The read on offer is held in a register with its address, so its payload
+  // stays stable while the memory refuses it, even across a table move.
   logic                                                    offer_valid_q;
   logic        [  BiasFillWidth-1:0]                       offer_slot_q;
+  logic        [  LineAddrWidth-1:0]                       offer_line_q;
   logic                                                    offer_fire;
   logic                                                    offer_load;
+  logic                                                    read_room;
   logic        [BiasFillBuffers-1:0]                       read_request;
   logic        [BiasFillBuffers-1:0]                       read_grant;
   logic        [  BiasFillWidth-1:0]                       read_grant_slot;
+  logic        [RewriteCountWidth-1:0]                     reads_out;
 
+  // Every read outstanding or on offer may come back bad and need a
+  // write-back entry, so together with the pending write-backs they stay
+  // within the entries.
+  always_comb begin
+    reads_out = RewriteCountWidth'(offer_valid_q);
+    for (int slot = 0; slot < BiasFillBuffers; slot++) begin
+      reads_out = reads_out + RewriteCountWidth'(state_q[slot] == FillWait);
+    end
+  end
+
+  assign read_room  = ({1'b0, rewrite_pending} + {1'b0, reads_out}) <
+      (RewriteCountWidth + 1)'(BiasRewrites);
   assign offer_fire = offer_valid_q && rd_ready;
-  assign offer_load = (!offer_valid_q || offer_fire) && (read_request != '0);
+  assign offer_load = (!offer_valid_q || offer_fire) && (read_request != '0) && read_room;
 
   always_comb begin
     for (int slot = 0; slot < BiasFillBuffers; slot++) begin
-      read_request[slot] = (state_q[slot] == FillRead) &&
+      read_request[slot] = (state_q[slot] == FillRead) && !read_held[slot] &&
           !(offer_valid_q && (offer_slot_q == BiasFillWidth'(slot)));
     end
   end
@@ -120,9 +129,16 @@ module ak_bias_fill
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (offer_load) begin
+      offer_line_q <= table_address(table_base, line_q[read_grant_slot]);
+      base_q[read_grant_slot] <= table_base;
+    end
+  end
+
   assign rd_valid = offer_valid_q;
   assign rd_id    = offer_slot_q;
-  assign rd_line  = table_address(table_base, line_q[offer_slot_q]);
+  assign rd_line  = offer_line_q;
 
   logic unused_grant;
 
@@ -296,7 +312,7 @@ module ak_bias_fill
             // The buffer outlives its cache write by one cycle, so that a
             // lookup that read the old set still finds it.
             if (written_q[slot] && (count_q[slot] == '0) && !joined[slot] &&
-                (joins_q[slot] == '0) && !rewrite_q[slot]) begin
+                (joins_q[slot] == '0)) begin
               state_q[slot] <= FillFree;
               mask_q[slot]  <= '0;
             end else begin
@@ -326,8 +342,9 @@ module ak_bias_fill
     end
   end
 
-  // ERROR REPORT
-  // Reads that come back stale are read again and report nothing.
+  // BAD READS
+  // Reads that come back stale are read again and report nothing. A bad read
+  // is logged and written back at the address it was read from.
   logic [BiasFillBuffers-1:0] report_slot;
 
   always_comb begin
@@ -337,98 +354,10 @@ module ak_bias_fill
     end
   end
 
-  assign report_valid = report_slot != '0;
-  assign report_line  = table_address(table_base, line_q[rsp_id]);
-
-  // TABLE REWRITE
-  // A bad read leaves its pages host-biased in the cache, so the table line
-  // is written back as host bias. The buffer keeps the line until the write
-  // response returns, which holds off any later read of that line. Flips
-  // take the write port only while no rewrite is outstanding, and a byte
-  // that a flip wrote in the meantime is left out of the strobe. One rewrite
-  // is outstanding at a time, because write responses carry no id.
-  typedef enum logic [1:0] {
-    RewriteIdle,
-    RewriteOffer,
-    RewriteWait
-  } rewrite_state_e;
-
-  rewrite_state_e                                        rewrite_state_q;
-  logic           [  BiasFillWidth-1:0]                  rewrite_slot_q;
-  logic           [BiasFillBuffers-1:0][PagesPerLine-1:0] rewrite_strobe_q;
-  logic           [  BiasFillWidth-1:0]                  rewrite_pick;
-  logic                                                  rewrite_start;
-  logic                                                  rewrite_done;
-
-  always_comb begin
-    rewrite_pick = '0;
-    for (int slot = BiasFillBuffers - 1; slot >= 0; slot--) begin
-      if (rewrite_q[slot]) begin
-        rewrite_pick = BiasFillWidth'(slot);
-      end
-    end
-  end
-
-  assign rewrite_start = (rewrite_state_q == RewriteIdle) && (rewrite_q != '0) && rewrite_allowed;
-  assign rewrite_done  = (rewrite_state_q == RewriteWait) && wr_done_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rewrite_state_q <= RewriteIdle;
-      rewrite_slot_q  <= '0;
-    end else begin
-      case (rewrite_state_q)
-        RewriteIdle: begin
-          if (rewrite_start) begin
-            rewrite_state_q <= RewriteOffer;
-            rewrite_slot_q  <= rewrite_pick;
-          end
-        end
-        RewriteOffer: begin
-          if (wr_ready) begin
-            rewrite_state_q <= RewriteWait;
-          end
-        end
-        default: begin
-          if (wr_done_valid) begin
-            rewrite_state_q <= RewriteIdle;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rewrite_q <= '0;
-    end else begin
-      for (int slot = 0; slot < BiasFillBuffers; slot++) begin
-        if (report_slot[slot]) begin
-          rewrite_q[slot] <= 1'b1;
-        end else if (rewrite_done && (rewrite_slot_q == BiasFillWidth'(slot))) begin
-          rewrite_q[slot] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Strobes need no reset, they are read only while their rewrite is pending
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < BiasFillBuffers; slot++) begin
-      if (report_slot[slot]) begin
-        rewrite_strobe_q[slot] <= '1;
-      end else if (flip_here[slot]) begin
-        rewrite_strobe_q[slot][flip_page] <= 1'b0;
-      end
-    end
-  end
-
-  assign rewrite_busy     = rewrite_state_q != RewriteIdle;
-  assign wr_valid         = rewrite_state_q == RewriteOffer;
-  assign wr_line          = table_address(table_base, line_q[rewrite_slot_q]);
-  assign wr_strobe        = LineBytes'(rewrite_strobe_q[rewrite_slot_q]);
-  assign write_error      = rewrite_done && wr_done_error;
-  assign write_error_line = wr_line;
+  assign report_valid      = report_slot != '0;
+  assign report_base       = base_q[rsp_id];
+  assign report_table_line = line_q[rsp_id];
+  assign report_line       = table_address(base_q[rsp_id], line_q[rsp_id]);
 
   // FREE SLOTS
   always_comb begin

@@ -28,6 +28,13 @@ package ak_bias_pkg;
   localparam int unsigned LockCountWidth = $clog2(BiasLocks + 1);
   localparam int unsigned LockTakePorts = 3;  // resolver or sequencer, lane 0, lane 1
 
+  // WRITE-BACKS OF BAD READS
+  // Table reads are issued only while write-backs and reads outstanding
+  // together stay within this, so a bad read always finds an entry.
+  localparam int unsigned BiasRewrites = BiasFillBuffers;
+  localparam int unsigned RewriteWidth = $clog2(BiasRewrites);
+  localparam int unsigned RewriteCountWidth = $clog2(BiasRewrites + 1);
+
   // HOT-PAGE DETECTOR
   localparam int unsigned HotEntries = 16;
   localparam int unsigned HotIndexWidth = $clog2(HotEntries);

@@ -7,6 +7,7 @@ module ak_bias_seq
     input  logic [DpaGranuleWidth-1:0] table_base,
     input  logic                       clear_busy,  // no flip starts while the table is cleared
     output logic                       idle,
+    output logic                       writing,     // from the table write to the cache update
 
     // DEVICE-TO-HOST FLIPS, in lock order
     input  logic                                        queue_valid,
@@ -293,6 +294,12 @@ module ak_bias_seq
   assign wr_strobe = LineBytes'(1) << page_index_of(page_q);
   assign wr_bias = to_device_q;
   assign write_error = (state_q == SeqWriteWait) && wr_done_valid && wr_done_error;
+
+  // A write-back of a bad read of this line must not land between the flip's
+  // write and its update, or it would overwrite a byte that its strobe does
+  // not leave out yet.
+  assign writing = (state_q == SeqWrite) || (state_q == SeqWriteWait) || (state_q == SeqUpdate) ||
+      (state_q == SeqUpdateRead) || (state_q == SeqUpdateData) || (state_q == SeqUpdateWrite);
 
   // CACHE UPDATE
   // The line is read again just before it is written, with fills held off

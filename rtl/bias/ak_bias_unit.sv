@@ -147,6 +147,10 @@ module ak_bias_unit
   logic        [   PagesPerLine-1:0]                       fill_write_bits;
   logic                                                    read_report_valid;
   logic        [  LineAddrWidth-1:0]                       read_report_line;
+  logic        [DpaGranuleWidth-1:0]                       read_report_base;
+  logic        [ TableLineWidth-1:0]                       read_report_table_line;
+  logic        [BiasFillBuffers-1:0]                       read_held;
+  logic        [RewriteCountWidth-1:0]                     rewrite_pending;
   logic                                                    rewrite_busy;
   logic                                                    rewrite_wr_valid;
   logic        [  LineAddrWidth-1:0]                       rewrite_wr_line;
@@ -188,6 +192,7 @@ module ak_bias_unit
   logic        [  BiasLockWidth-1:0]                       hot_take_slot;
 
   logic                                                    seq_idle;
+  logic                                                    seq_writing;
   logic                                                    seq_port_held;
   logic                                                    seq_write_valid;
   logic        [ TableLineWidth-1:0]                       seq_write_line;
@@ -364,6 +369,8 @@ module ak_bias_unit
       .flip_page        (flip_update_page),
       .flip_bias        (flip_update_bias),
       .stale_all        (clear_done),
+      .read_held        (read_held),
+      .rewrite_pending  (rewrite_pending),
       .busy             (fill_busy),
       .state            (fill_state),
       .line             (fill_line),
@@ -386,16 +393,36 @@ module ak_bias_unit
       .cache_write_bits (fill_write_bits),
       .report_valid     (read_report_valid),
       .report_line      (read_report_line),
-      .rewrite_allowed  (seq_idle && !clear_busy),
-      .rewrite_busy     (rewrite_busy),
-      .wr_valid         (rewrite_wr_valid),
-      .wr_ready         (mem.wr_ready && !clear_active),
-      .wr_line          (rewrite_wr_line),
-      .wr_strobe        (rewrite_wr_strobe),
-      .wr_done_valid    (mem.wr_done_valid && !clear_active),
-      .wr_done_error    (mem.wr_done_error),
-      .write_error      (rewrite_write_error),
-      .write_error_line (rewrite_write_error_line)
+      .report_base      (read_report_base),
+      .report_table_line(read_report_table_line)
+  );
+
+  // WRITE-BACKS OF BAD READS
+  // A write-back goes ahead of the next flip's table write, but never between
+  // a flip's write and its update, so it waits for one flip write at most.
+  ak_bias_rewrite u_rewrite (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .table_base      (table_base),
+      .push_valid      (read_report_valid),
+      .push_base       (read_report_base),
+      .push_line       (read_report_table_line),
+      .pending         (rewrite_pending),
+      .fill_line       (fill_line),
+      .fill_held       (read_held),
+      .flip_valid      (flip_update_valid),
+      .flip_line       (flip_update_line),
+      .flip_page       (flip_update_page),
+      .allowed         (!seq_writing && !clear_busy),
+      .busy            (rewrite_busy),
+      .wr_valid        (rewrite_wr_valid),
+      .wr_ready        (mem.wr_ready && !clear_active),
+      .wr_line         (rewrite_wr_line),
+      .wr_strobe       (rewrite_wr_strobe),
+      .wr_done_valid   (mem.wr_done_valid && !clear_active),
+      .wr_done_error   (mem.wr_done_error),
+      .write_error     (rewrite_write_error),
+      .write_error_line(rewrite_write_error_line)
   );
 
   // Only bit 0 of each table byte is read
@@ -466,6 +493,7 @@ module ak_bias_unit
       .table_base       (table_base),
       .clear_busy       (clear_busy),
       .idle             (seq_idle),
+      .writing          (seq_writing),
       .queue_valid      (queue_valid),
       .queue_slot       (queue_slot),
       .queue_pop        (queue_pop),
@@ -541,8 +569,8 @@ module ak_bias_unit
   );
 
   // TABLE WRITE PORT
-  // A rewrite starts only while the sequencer is idle, and a flip's write
-  // waits behind it, so at most one of them has a write outstanding.
+  // A write-back starts only outside a flip's write and update, and a flip's
+  // write waits behind it, so at most one of them has a write outstanding.
   always_comb begin
     if (clear_active) begin
       mem.wr_valid  = clear_wr_valid;

@@ -75,7 +75,15 @@ module ak_bias_unit_chk
     input logic        [TableByteWidth-1:0] wr_byte,
     input logic                             elog_valid,
     input logic                             elog_ready,
-    input elog_entry_t                      elog_entry
+    input elog_entry_t                      elog_entry,
+
+    // WRITE-BACKS OF BAD READS
+    input logic [  DpaGranuleWidth-1:0] table_base,
+    input logic                         clear_active,
+    input logic                         rewrite_push,
+    input logic [RewriteCountWidth-1:0] rewrite_pending,
+    input logic                         rewrite_busy,
+    input logic                         wr_done_valid
 );
 
   // LANE READY
@@ -319,5 +327,124 @@ module ak_bias_unit_chk
         fill_state[slot] != FillFree)
     else $error("fill buffer %0d freed in the cycle after a waiter left it", slot);
   end
+
+  // WRITE-BACKS OF BAD READS
+  // The checker keeps its own queue of owed write-backs, each with the
+  // address its read used, and the table writes issued since it was owed.
+  localparam int unsigned OtherWritesMax = 2 * BiasRewrites - 1;
+  localparam int unsigned OtherWritesWidth = $clog2(OtherWritesMax + 2);
+
+  logic [BiasFillBuffers-1:0][   LineAddrWidth-1:0] read_address_q;
+  logic [   BiasRewrites-1:0]                       owed_q;
+  logic [   BiasRewrites-1:0][   LineAddrWidth-1:0] owed_address_q;
+  logic [   BiasRewrites-1:0][OtherWritesWidth-1:0] owed_writes_q;
+  logic [   RewriteWidth-1:0]                       owed_head_q;
+  logic [   RewriteWidth-1:0]                       owed_tail_q;
+  logic                                             owed_issued_q;
+  logic                                             read_fire;
+  logic                                             table_write_fire;
+  logic                                             rewrite_fire;
+  logic                                             rewrite_response;
+
+  assign read_fire        = rd_valid && rd_ready;
+  assign table_write_fire = wr_valid && wr_ready && !clear_active;
+  assign rewrite_fire     = table_write_fire && rewrite_busy;
+  assign rewrite_response = wr_done_valid && !clear_active && owed_issued_q;
+
+  always_ff @(posedge clk) begin
+    if (read_fire) begin
+      read_address_q[rd_id] <= rd_line;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_q        <= '0;
+      owed_head_q   <= '0;
+      owed_tail_q   <= '0;
+      owed_issued_q <= 1'b0;
+      owed_writes_q <= '0;
+    end else begin
+      for (int entry = 0; entry < BiasRewrites; entry++) begin
+        if (table_write_fire && owed_q[entry] &&
+            !(rewrite_fire && (owed_head_q == RewriteWidth'(entry))) &&
+            !(owed_issued_q && (owed_head_q == RewriteWidth'(entry)))) begin
+          owed_writes_q[entry] <= owed_writes_q[entry] + 1'b1;
+        end
+      end
+      if (rewrite_push) begin
+        owed_q[owed_tail_q]         <= 1'b1;
+        owed_address_q[owed_tail_q] <= read_address_q[rsp_id];
+        owed_writes_q[owed_tail_q]  <= '0;
+        owed_tail_q                 <= owed_tail_q + 1'b1;
+      end
+      if (rewrite_fire) begin
+        owed_issued_q <= 1'b1;
+      end
+      if (rewrite_response) begin
+        owed_q[owed_head_q] <= 1'b0;
+        owed_head_q         <= owed_head_q + 1'b1;
+        owed_issued_q       <= 1'b0;
+      end
+    end
+  end
+
+  rewrite_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rewrite_push |-> rewrite_pending < RewriteCountWidth'(BiasRewrites) && rsp_valid)
+  else $error("bad table read with every write-back entry in use");
+
+  rewrite_to_read_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rewrite_fire |-> owed_q[owed_head_q] && !owed_issued_q &&
+      wr_line == owed_address_q[owed_head_q] && wr_byte == '0)
+  else
+    $error(
+        "write-back of table line %h, expected zeros at %h, the oldest bad read",
+        wr_line,
+        owed_address_q[owed_head_q]
+    );
+
+  one_rewrite_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owed_issued_q |-> rewrite_busy && !table_write_fire)
+  else $error("table write issued while a write-back waits for its response");
+
+  for (genvar entry = 0; entry < BiasRewrites; entry++) begin : g_rewrite
+    read_after_rewrite :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_fire && owed_q[entry] |-> rd_line != owed_address_q[entry])
+    else $error("table line %h read again before the response of its write-back", rd_line);
+
+    rewrite_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        owed_q[entry] |-> owed_writes_q[entry] <= OtherWritesWidth'(OtherWritesMax))
+    else
+      $error(
+          "write-back of table line %h waited for more than %0d table writes",
+          owed_address_q[entry],
+          OtherWritesMax
+      );
+  end
+
+  // A fill buffer whose line has a write-back owed at the same address is
+  // held back, which is the case that the read assertion above is about.
+  logic read_held_back;
+
+  always_comb begin
+    read_held_back = 1'b0;
+    for (int slot = 0; slot < BiasFillBuffers; slot++) begin
+      for (int entry = 0; entry < BiasRewrites; entry++) begin
+        if ((fill_state[slot] == FillRead) && owed_q[entry] && (table_address(
+                table_base, fill_line[slot]
+            ) == owed_address_q[entry])) begin
+          read_held_back = 1'b1;
+        end
+      end
+    end
+  end
+
+  read_held_behind_rewrite :
+  cover property (@(posedge clk) disable iff (!rst_n) read_held_back ##1 read_held_back);
 
 endmodule
