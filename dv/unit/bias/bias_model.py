@@ -48,6 +48,11 @@ def table_address(base_mb, line):
     return ((base_mb << LINES_PER_MB_SHIFT) + line) & ((1 << LINE_ADDR_BITS) - 1)
 
 
+# Table writes a write-back of a bad read may wait for: the write-backs ahead
+# of it and one flip write before each of them and before itself
+REWRITE_WAIT_WRITES = 2 * FILL_BUFFERS - 1
+
+
 def table_lines(size_mb):
     """Lines a clear writes."""
     return min(size_mb, TABLE_MB_MAX) << LINES_PER_MB_SHIFT
@@ -73,9 +78,9 @@ class Memory:
             if (strobe >> byte) & 1:
                 current[byte] = value
         self.lines[address] = current
-        # A full line written with the poison flag clear is good again
-        if strobe == (1 << 64) - 1:
-            self.poison.discard(address)
+        # The memory stores the write's poison flag, clear for every table
+        # write, with the line, whatever the strobe
+        self.poison.discard(address)
 
 
 class Table:

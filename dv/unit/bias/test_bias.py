@@ -101,6 +101,7 @@ class Flip:
 
 @dataclass
 class Read:
+    address: int
     line: int
     ident: int
     accepted: int
@@ -152,6 +153,7 @@ class BiasBench:
         self.hold_lines = set()
         self.release_with_write = None  # held line answered with the flip's write response
         self.new_size = None
+        self.new_base = None
 
         self.cycle = 0
         self.seq = 0
@@ -203,6 +205,8 @@ class BiasBench:
         self.elog = []
         self.expected_logs = []
         self.rewrites = {}         # table address of a bad read: (sure, cycle its write is done)
+        self.maybe_rewrites = set()  # bad reads overlapped by a flip, read again or written back
+        self.rewrite_waits = {}    # owed write-back: table writes issued since its read returned
         self.events = {"flip": 0, "read": 0, "write": 0}
         self.lost = 0
 
@@ -235,6 +239,14 @@ class BiasBench:
         self.size_mb = size_mb
         self.table.size_mb = size_mb
         self.new_size = size_mb
+        for line in self.known:
+            self.known[line] = False
+
+    def move(self, base_mb):
+        """Change BIAS_BASE at the next cycle, which empties the bias cache."""
+        self.base_mb = base_mb
+        self.table.base_mb = base_mb
+        self.new_base = base_mb
         for line in self.known:
             self.known[line] = False
 
@@ -365,6 +377,9 @@ class BiasBench:
         if self.new_size is not None:
             dut.bias_size.value = self.new_size
             self.new_size = None
+        if self.new_base is not None:
+            dut.bias_base.value = self.new_base
+            self.new_base = None
 
         # Flip handshakes
         dut.drain_ready.value = int(not self.drain_stall.blocked())
@@ -757,7 +772,7 @@ class BiasBench:
                 self.fills[ident] = FillView(line=line)
             data, poisoned = self.memory.read(address)
             latency = self.rng.randint(*self.read_latency)
-            read = Read(line=line, ident=ident, accepted=now,
+            read = Read(address=address, line=line, ident=ident, accepted=now,
                         due=NEVER if line in self.hold_lines else now + latency, data=data,
                         poison=poisoned, error=address in self.memory.errors)
             self.reads.append(read)
@@ -777,12 +792,19 @@ class BiasBench:
                 assert strobe == (1 << 64) - 1 and value == 0, (
                     f"cycle {now}: clear write with strobe {strobe:#x} byte {value}")
                 self.clear_writes.append(address)
-            elif address in self.rewrites and bin(strobe).count("1") > 1:
+            elif (address in self.rewrites or address in self.maybe_rewrites) and \
+                    bin(strobe).count("1") > 1:
                 # write back of a bad read, every byte not flipped since
                 assert value == 0, f"cycle {now}: write back of {address:#x} wrote byte {value}"
+                waited = self.rewrite_waits.pop(address, 0)
+                assert waited <= model.REWRITE_WAIT_WRITES, (
+                    f"cycle {now}: write back of {address:#x} waited for {waited} table writes")
                 self.rewrites[address] = (False, done)
+                self.maybe_rewrites.discard(address)
+                self.count_rewrite_wait()
             else:
                 self.flip_write(address, strobe, value)
+                self.count_rewrite_wait()
             self.memory.write(address, strobe, value)
             self.write_done_due.append((done, address in self.memory.errors))
         if self.write_done_now and self.flip is not None and self.flip.write_at is not None:
@@ -798,17 +820,24 @@ class BiasBench:
             self.clearing = False
             self.known_due.append((None, None))
 
+    def count_rewrite_wait(self):
+        for address in self.rewrite_waits:
+            self.rewrite_waits[address] += 1
+
     def line_answered(self, read):
         """Data of a read lands this cycle. The line is sure only when no flip
         of one of its pages could make the unit read it again."""
         line = read.line
-        address = model.table_address(self.base_mb, line)
+        address = read.address
         overlapped = any(write <= self.cycle and (unlock is None or unlock >= read.accepted)
                          for write, unlock in self.line_flips.get(line, []))
         if read.poison or read.error:
             self.expected_logs.append((address, not overlapped))
+            self.rewrite_waits[address] = 0
             if not overlapped:
                 self.rewrites[address] = (True, NEVER)
+            else:
+                self.maybe_rewrites.add(address)
         crowded = len(self.set_lines.get(model.cache_set(line), ())) > model.CACHE_WAYS
         self.known_due.append((line, None if overlapped or crowded else True))
 
@@ -1073,6 +1102,167 @@ async def poisoned_table_read(dut):
                        for line in (5, 6)] +
                       [(model.ELOG_MEM_WRITE_ERR, model.table_address(bench.base_mb, 6) << 6)])
     assert logged == expected, f"log {logged}, expected {expected}"
+
+
+@cocotb.test()
+async def rewrite_after_table_move(dut):
+    """A write-back still waiting when BIAS_BASE moves writes the table it was
+    read from, and reads of the new table do not wait for it."""
+    device = {page_of(5, index) for index in range(64)}
+    bench = BiasBench(dut, seed_of("rewrite_after_table_move"), device_pages=device,
+                      poison_lines={5})
+    await bench.start()
+    old = model.table_address(bench.base_mb, 5)
+    bench.write_stall.rate = 1.0
+    first = bench.request(page_of(5, 3), "cacheable")
+    await bench.run_until(lambda: first.answer >= 0 and old in bench.rewrite_waits, 400,
+                          "bad read of the table line")
+    await bench.run(40)
+    assert first.answer == HOST and not bench.writes
+
+    bench.move(0x80)
+    new = model.table_address(bench.base_mb, 5)
+    await bench.run(4)
+    moved = [bench.request(page_of(5, 3), "other", at=bench.cycle + 2),
+             bench.request(page_of(5, 4), "other", at=bench.cycle + 200)]
+    await bench.run_until(lambda: any(read.address == new for read in bench.reads), 400,
+                          "read of the moved table line")
+    assert not bench.writes, "a table write went through while the memory refused writes"
+    bench.write_stall.rate = 0.1
+    await bench.drain()
+    rewrites = [(address, strobe, value) for _, address, strobe, value in bench.writes]
+    assert rewrites == [(old, (1 << 64) - 1, 0)], (
+        f"table writes {[(hex(address), hex(strobe), value) for address, strobe, value in rewrites]}, "
+        f"expected one write-back of {old:#x}")
+    assert [request.answer for request in moved] == [HOST, DEVICE], (
+        f"answers {[request.answer for request in moved]} in the moved table")
+    assert bench.memory.lines[new][3] == 1, "the moved table was written"
+    assert old not in bench.memory.poison and bench.memory.lines[old] == bytes(64)
+
+    bench.move(0x40)
+    back = bench.request(page_of(5, 3), "other", at=bench.cycle + 4)
+    later = bench.request(page_of(5, 3), "other", at=bench.cycle + 200)
+    await bench.drain()
+    assert (back.answer, later.answer) == (HOST, HOST), "written-back line not host-biased"
+
+
+@cocotb.test()
+async def read_held_behind_rewrite(dut):
+    """A read of a table line whose write-back waits is held until the
+    write's response has returned, and then finds host bias."""
+    device = {page_of(5, index) for index in range(64)}
+    bench = BiasBench(dut, seed_of("read_held_behind_rewrite"), device_pages=device,
+                      poison_lines={5})
+    await bench.start()
+    address = model.table_address(bench.base_mb, 5)
+    bench.write_stall.rate = 1.0
+    first = bench.request(page_of(5, 3), "cacheable")
+    await bench.run_until(lambda: first.answer >= 0 and address in bench.rewrite_waits, 400,
+                          "bad read of the table line")
+    await bench.run(40)
+
+    # A size change empties the cache, so the line must be read again
+    bench.resize(3)
+    await bench.run(4)
+    bench.resize(2)
+    await bench.run(4)
+    held = bench.request(page_of(5, 9), "cacheable")
+    await bench.run(300)
+    assert held.where == "fill", f"read of the line not waiting on a fill buffer: {held.where}"
+    assert len([read for read in bench.reads if read.address == address]) == 1, (
+        "table line read again while its write-back waits")
+    bench.write_stall.rate = 0.0
+    await bench.drain()
+    reads = [read for read in bench.reads if read.address == address]
+    rewrite = [cycle for cycle, line, _, _ in bench.writes if line == address]
+    assert len(reads) == 2 and len(rewrite) == 1 and reads[1].accepted > rewrite[0], (
+        "held read not issued after the write-back")
+    assert not reads[1].poison and held.answer == HOST
+
+
+@cocotb.test()
+async def rewrite_during_flip_drain(dut):
+    """A write-back does not wait for a flip that is draining: it goes out
+    ahead of the flip's table write."""
+    device = {page_of(20, 7)} | {page_of(5, index) for index in range(64)}
+    bench = BiasBench(dut, seed_of("rewrite_during_flip_drain"), device_pages=device,
+                      poison_lines={5})
+    await bench.start()
+    address = model.table_address(bench.base_mb, 5)
+    flipping = bench.request(page_of(20, 7), "cacheable")
+    bench.drain_stall.rate = 1.0
+    await bench.run_until(lambda: int(dut.drain_valid.value) == 1, 400, "drain of the flip")
+    bad = bench.request(page_of(5, 3), "cacheable")
+    await bench.run_until(lambda: any(line == address for _, line, _, _ in bench.writes), 400,
+                          "write-back during the drain")
+    # The testbench takes the flip up when its drain is accepted
+    assert int(dut.drain_valid.value) == 1 and bench.flip is None, (
+        "write-back waited for the flip")
+    bench.drain_stall.rate = 0.2
+    await bench.drain()
+    order = [line for _, line, _, _ in bench.writes]
+    assert order == [address, bench.table.address(page_of(20, 7))], f"table writes {order}"
+    assert (flipping.answer, bad.answer) == (HOST, HOST)
+
+
+@cocotb.test()
+async def rewrite_after_flip_of_its_line(dut):
+    """A bad read that lands with the write response of a flip of one of its
+    pages is written back after the flip, leaving the flip's byte out."""
+    bench = BiasBench(dut, seed_of("rewrite_after_flip_of_its_line"), threshold=6, window=2000,
+                      read_latency=(4, 10), write_stall=0.0, poison_lines={52})
+    await bench.start()
+    line = 52
+    hot = page_of(line, 20)
+    address = model.table_address(bench.base_mb, line)
+    bench.hold_lines.add(line)
+    atomics = [bench.request(hot, "atomic", lane=0) for _ in range(6)]
+    await bench.run_until(lambda: bench.flip is not None, 400, "hot page flip")
+    bench.release_with_write = line
+    await bench.run_until(lambda: bench.flips and bench.flips[0].unlocked_at is not None, 3000,
+                          "flip of a page under a poisoned fill")
+    assert all(request.answer == HOST for request in atomics)
+    await bench.drain()
+    writes = [(line, strobe, value) for _, line, strobe, value in bench.writes]
+    flip_write = (address, 1 << (hot & 63), 1)
+    rewrite = (address, ((1 << 64) - 1) & ~(1 << (hot & 63)), 0)
+    assert writes == [flip_write, rewrite], (
+        f"table writes {[(hex(a), hex(strobe), value) for a, strobe, value in writes]}")
+    data = bench.memory.lines[address]
+    assert data[hot & 63] == 1 and not any(data[:hot & 63] + data[(hot & 63) + 1:])
+    assert address not in bench.memory.poison
+    later = [bench.request(hot, "other"), bench.request(page_of(line, 21), "other")]
+    await bench.drain()
+    assert [request.answer for request in later] == [DEVICE, HOST], (
+        f"answers {[request.answer for request in later]}")
+
+
+@cocotb.test()
+async def flip_after_rewrite_of_its_line(dut):
+    """A flip of a page whose line waits for its write-back writes its byte
+    after the write-back, which covers the whole line."""
+    bench = BiasBench(dut, seed_of("flip_after_rewrite_of_its_line"), threshold=6, window=2000,
+                      poison_lines={52})
+    await bench.start()
+    line = 52
+    hot = page_of(line, 20)
+    address = model.table_address(bench.base_mb, line)
+    bench.write_stall.rate = 1.0
+    atomics = [bench.request(hot, "atomic", lane=0) for _ in range(6)]
+    await bench.run_until(lambda: bench.flip is not None, 2000, "hot page flip")
+    await bench.run(400)
+    assert not bench.writes
+    bench.write_stall.rate = 0.1
+    await bench.drain()
+    assert all(request.answer == HOST for request in atomics)
+    writes = [(line, strobe, value) for _, line, strobe, value in bench.writes]
+    assert writes == [(address, (1 << 64) - 1, 0), (address, 1 << (hot & 63), 1)], (
+        f"table writes {[(hex(a), hex(strobe), value) for a, strobe, value in writes]}")
+    data = bench.memory.lines[address]
+    assert data[hot & 63] == 1 and not any(data[:hot & 63] + data[(hot & 63) + 1:])
+    later = bench.request(hot, "other")
+    await bench.drain()
+    assert later.answer == DEVICE
 
 
 @cocotb.test()
