@@ -24,6 +24,7 @@ Structure
    "``ak_bias_cache``", "two lookup copies of 256 sets by 4 ways, one table line (tag and 64 bias bits) a way; valid bits and tree pseudo-LRU in flops"
    "``ak_bias_decide``", "answer-stage decisions of both lanes and of the waiter resolver, fill and lock takes"
    "``ak_bias_fill``", "8 fill buffers: table reads, stale data, cache writes, waiter counts"
+   "``ak_bias_rewrite``", "queue of write-backs of bad table reads"
    "``ak_bias_lock``", "4-entry lock table, waiter counts, queue of device-to-host flips in lock order"
    "``ak_bias_hot``", "16-entry hot-page detector"
    "``ak_bias_seq``", "flip sequencer"
@@ -165,17 +166,12 @@ Fill buffers
 A buffer is allocated for one table line and goes through ``FillRead``
 (read to issue), ``FillWait`` (read outstanding) and ``FillData`` (bias bits
 held). Reads are issued one a cycle from a registered offer, picked round
-robin. ``rd_id`` is the buffer number and comes back with the data. Poison or
-an error on the read turns every bit of the line to host and queues an
-``ElogBiasRead`` report with the DPA of the table line.
-
-The buffer then writes the line back to the table as host bias, in one
-full-line write of zeros, and stays allocated until that write's response has
-returned, so no later read of the line can overtake it. One write back is
-outstanding at a time, because write responses carry no id. It takes the
-table write port only while the flip sequencer is idle and no clear runs, and
-a flip's write waits behind it. A page that flips while the write back waits
-is left out of its strobe, so the flip's byte stays.
+robin. The offer holds the read's address, and the buffer keeps the table
+base it was read at. ``rd_id`` is the buffer number and comes back with the
+data. Poison or an error on the read turns every bit of the line to host,
+queues an ``ElogBiasRead`` report with the DPA that was read and pushes a
+write-back of that DPA (see Write-backs). The buffer then goes on as with
+good data.
 
 A flip updates the bits of a buffer in ``FillData`` that holds its line, and
 marks a buffer in ``FillWait`` stale. A stale buffer drops its data when it
@@ -193,6 +189,48 @@ cache write, because that data predates the clear.
 
 A park buffer (see below) reads its line again but never writes the cache,
 because the line is cached already.
+
+Write-backs
+-----------
+
+``ak_bias_rewrite`` holds up to 8 write-backs of bad reads, in the order the
+reads returned. An entry holds the table base and line of the read and a
+strobe of one bit a page, all set when it is pushed. The oldest entry is
+written with byte 0 under its strobe, and leaves the queue when its write
+response returns. One write-back is outstanding at a time, because write
+responses carry no id. Since the entry keeps its own base, a change of
+``BIAS_BASE`` does not move it.
+
+A fill buffer whose line matches a pending entry of the current base does not
+offer its read, so no read of the line reaches memory before the write-back's
+response. That takes 64 compares of the table line beside 8 of the base.
+A read is issued only while the reads outstanding or on offer and the pending
+write-backs number fewer than 8 together, so a bad read always finds a free
+entry.
+
+The write-back takes the table write port while no clear runs and the flip
+sequencer is outside its write and update steps, from ``SeqWrite`` to
+``SeqUpdateWrite``. A flip that reaches ``SeqWrite`` while a write-back is
+offered or outstanding waits for its response. A write-back therefore waits
+for at most one flip write, and one more for each write-back ahead of it, so
+at most 15 table writes in all, each as long as the memory takes to accept
+and answer it, plus the four update cycles of each flip. It does not wait for
+a flip's drain, probes or recalls.
+
+A flip's update clears the page's strobe bit in every entry of its line and
+of the current base. A flip that wrote before the write-back has always
+updated by the time the write-back starts, so the write leaves its byte
+alone. A flip whose write comes after the write-back writes its byte over
+the zero. The line ends with the flip's byte either way, and the write-back's
+poison flag is clear.
+
+The unit's checker keeps its own queue of owed write-backs, each with the
+address that its read used. It asserts that the write-back goes to that
+address with byte 0, oldest first, that no table read of an owed address is
+issued before the write-back's response, that no other table write is issued
+while a write-back waits for its response, and that no write-back waits for
+more than 15 other table writes. A cover point shows a fill buffer held back
+by an owed write-back of its line.
 
 Locks, waiter counts and release
 --------------------------------
@@ -289,13 +327,14 @@ stays behind it.
 Table clear
 -----------
 
-``clear_start`` (a ``BIAS_CLEAR`` write of 1) waits for a running flip to end,
-then writes every line of the table, ``min(BIAS_SIZE, 256)`` MB from
-``BIAS_BASE``, with a full strobe and byte 0, one a cycle as the memory takes
-them. ``clear_busy`` is high from the start until the last write response.
-The end empties the cache and marks every outstanding fill stale. No flip
-starts while the clear runs. Write responses carry no address, so a failed
-clear write is logged at the table base.
+``clear_start`` (a ``BIAS_CLEAR`` write of 1) waits for a running flip and a
+write-back in flight to end, then writes every line of the table,
+``min(BIAS_SIZE, 256)`` MB from ``BIAS_BASE``, with a full strobe and byte 0,
+one a cycle as the memory takes them. ``clear_busy`` is high from the start
+until the last write response. The end empties the cache and marks every
+outstanding fill stale. No flip or write-back starts while the clear runs,
+and queued write-backs go out after it. Write responses carry no address, so
+a failed clear write is logged at the table base.
 
 Memory channels
 ---------------
@@ -451,6 +490,7 @@ Sizes
 
    "bias cache", "2 copies of 256 sets x 4 ways x 78 bits, 32 ``fakeregfile_128x64``"
    "fill buffers", "8"
+   "write-backs of bad reads", "8, with the table reads outstanding"
    "lock entries", "4"
    "hot-page entries", "16"
    "recalls per flip", "32"
@@ -469,7 +509,8 @@ latency. ``bias_model.py`` holds the rules of the specification: the table and
 its poison, the hot-page count, and the answers a lookup or a release may get.
 The bench checks every answer, that requests to a page link in allocation
 order and never during their page's flip, the flip steps and their order, the
-table bytes written, the clear writes, the error log and the event counts.
+table bytes written, the clear writes, the write-backs and how many table
+writes each waited for, the error log and the event counts.
 
 .. csv-table::
    :header: "Test", "Covers"
@@ -478,6 +519,11 @@ table bytes written, the clear writes, the error log and the event counts.
    "``lookup_hit_miss``", "cacheable misses wait, a same-cycle request behind, other misses go on and prefetch, hits, pages past the table"
    "``fill_buffers_all_busy``", "memory refusing reads, 8 fills open, ``cacheable_ready`` low, other lookups go on"
    "``poisoned_table_read``", "poison and ``SLVERR`` reads host-biased, ``ElogBiasRead`` entries"
+   "``rewrite_after_table_move``", "a write-back waiting across a ``BIAS_BASE`` move writes the old table, and the new table is read without waiting"
+   "``read_held_behind_rewrite``", "a read of a line whose write-back waits is held until the write's response, then finds host bias"
+   "``rewrite_during_flip_drain``", "a write-back goes out while a flip drains, ahead of the flip's table write"
+   "``rewrite_after_flip_of_its_line``", "a bad read landing with a flip's write response is written back after the flip's update, without the flip's byte"
+   "``flip_after_rewrite_of_its_line``", "a flip of a page of a line whose write-back waits writes its byte after the full-line write-back"
    "``table_clear``", "every line of a 1 MB table written once, busy, cache emptied, empty clear"
    "``hot_page_threshold``", "15 atomics do not flip, the 16th does, 16 over 4,500 cycles do not"
    "``hot_page_window_edge``", "a second atomic 99 cycles later counts, 100 cycles later restarts"

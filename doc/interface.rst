@@ -463,14 +463,16 @@ bursts of one line.
   256 bytes.
 - ``AxADDR`` is the DPA of the line with the low 6 bits 0. ``AxLEN`` = 0,
   ``AxSIZE`` = 6, ``AxBURST`` = INCR, ``WSTRB`` all ones (except for a flip's
-  bias table write, see Bias) and ``WLAST`` = 1.
+  bias table write and a write-back that leaves out flipped bytes, see Bias)
+  and ``WLAST`` = 1.
 - ``AxID`` is a hash of the line address ``L = DPA[39:6]``:
   ``L[8:3] ^ L[14:9] ^ L[20:15]``. Every transaction to one line uses one ID, so
   writes to a line complete in issue order.
 - The block accepts responses in any order the AXI rules allow. R and B are
   not ordered against each other, even on one ID.
-- ``WUSER`` = 1 marks a poisoned line. The memory stores the flag with the line
-  and returns it on ``RUSER`` when the line is read.
+- ``WUSER`` = 1 marks a poisoned line. The memory stores the flag of every
+  write with the line, whatever its ``WSTRB``, and returns it on ``RUSER`` when
+  the line is read.
 - ``RUSER`` = 1, or ``RRESP`` of ``SLVERR`` or ``DECERR``, makes the read
   poisoned. ``BRESP`` of ``SLVERR`` or ``DECERR`` is logged.
 - W is never sent before its AW. Every channel accepts full backpressure, and
