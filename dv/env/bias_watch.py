@@ -59,20 +59,27 @@ class BiasWatch:
             channel.on_write_strobe = self._on_write_strobe
             channel.on_read = self._on_read
 
+    def _is_table_write(self, line):
+        """A line of the table, or one whose write back is due from a table
+        that has moved since its read."""
+        if line in self.bias.repairs_due:
+            return True
+        return bool(self.bias.size_mb) and self.bias.is_table_line(line)
+
     def _byte_write_allowed(self, line, strb):
         """A flip writes its page's byte alone, and the write back of a failed
         read leaves out only the bytes of pages that flipped meanwhile."""
-        if not self.bias.size_mb or not self.bias.is_table_line(line):
+        if not self._is_table_write(line):
             return False
         return one_byte(strb) or self.bias.repair_strobe_allowed(line, strb)
 
     def _on_write_strobe(self, line, strb):
-        if self.bias.size_mb and self.bias.is_table_line(line):
+        if self._is_table_write(line):
             self._strobes[line] = strb
 
     # MEMORY READS
     def _on_read(self, line, cycle, fault):
-        if not self.bias.size_mb or not self.bias.is_table_line(line):
+        if line not in self.repair_writes and not self._is_table_write(line):
             return
         if fault is not None and line in self.armed_fills:
             self.armed_fills.discard(line)
@@ -93,7 +100,7 @@ class BiasWatch:
 
     # MEMORY WRITES
     def on_memory_write(self, line, data, poison):
-        if not self.bias.size_mb or not self.bias.is_table_line(line):
+        if not self._is_table_write(line):
             self._pass_write(line, data, poison)
             return
         cycle = self.env.cycle

@@ -60,14 +60,16 @@ class MemoryChannel:
         self.byte_write_allowed = lambda line, strb: False  # partial writes allowed besides full lines
         self.on_write_strobe = lambda line, strb: None  # sees the strobe of every write before its data
         self.on_read = lambda line, cycle, fault: None  # sees every AR, with the fault armed for it
+        self.on_read_data = lambda line, cycle: None  # sees every R handshake
         self.reset_state()
 
     def reset_state(self):
         self.aw_queue = deque()
         self.w_queue = deque()
-        self.reads = {}  # id -> deque of [due, data, poison, resp]
+        self.reads = {}  # id -> deque of [due, data, poison, resp, line]
         self.writes = {}  # id -> deque of [due, line, data, poison, resp]
         self.r_busy = None
+        self.r_line = None
         self.b_busy = None
         self.last_aw_cycle = 0
         self.ready = {"aw": 0, "w": 0, "ar": 0}
@@ -111,6 +113,7 @@ class MemoryChannel:
             self._take_ar(cycle)
         if self.r_busy is not None and bit(port["rready"]):
             self.r_busy = None
+            self.on_read_data(self.r_line, cycle)
         if self.b_busy is not None and bit(port["bready"]):
             self.b_busy = None
 
@@ -229,7 +232,7 @@ class MemoryChannel:
             else:
                 resp = spec.AXI_SLVERR if kind == "slverr" else spec.AXI_DECERR
         due = cycle + self.config.read_latency + self._jitter()
-        self.reads.setdefault(ident, deque()).append([due, data, poison, resp])
+        self.reads.setdefault(ident, deque()).append([due, data, poison, resp, line])
         self.read_count += 1
 
     def _jitter(self):
@@ -248,8 +251,9 @@ class MemoryChannel:
         if self.r_busy is None and cycle >= self.config.stall_r_until:
             ident = self._pick(self.reads, cycle)
             if ident is not None:
-                _, data, poison, resp = self.reads[ident].popleft()
+                _, data, poison, resp, line = self.reads[ident].popleft()
                 self.r_busy = ident
+                self.r_line = line
                 port.drive("rid", ident)
                 port.drive("rdata", data)
                 port.drive("ruser", int(poison))

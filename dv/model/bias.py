@@ -49,7 +49,8 @@ class BiasModel:
     poisoned, which stay host-biased until the cache is emptied (but for
     pages that flip to device bias afterwards). Such a line is written back
     to the table as host bias, with every byte zero but those of pages that
-    flipped while the write back waited.
+    flipped while the write back waited. It goes to the line its read used,
+    even when BIAS_BASE or BIAS_SIZE changes before it is issued.
 
     The hot-page count is kept twice. The exact count takes the atomics
     allocated on host-biased pages. The bound also takes those that the unit
@@ -72,6 +73,7 @@ class BiasModel:
         self.device = set()  # pages whose table byte is 1
         self.unreadable = set()  # table lines read back poisoned, held host-biased
         self.repairs_due = set()  # table lines to be written back as host bias after a failed read
+        self.repair_base = {}  # table line whose write back is due -> BIAS_BASE its read used
         self.repaired = []  # (cycle, table line, strobe) of each write-back seen
         self.flipped_since_failure = {}  # table line read back poisoned -> pages flipped since
         self.counts = {}  # page -> HotCount
@@ -101,8 +103,10 @@ class BiasModel:
     def table_line(self, page):
         return ((self.base_mb << MB_SHIFT) + page) >> LINE_SHIFT
 
-    def page_of_table_byte(self, line, offset):
-        return ((line << LINE_SHIFT) + offset) - (self.base_mb << MB_SHIFT)
+    def page_of_table_byte(self, line, offset, base_mb=None):
+        if base_mb is None:
+            base_mb = self.base_mb
+        return ((line << LINE_SHIFT) + offset) - (base_mb << MB_SHIFT)
 
     def table_byte(self, page):
         data, _ = self.memory.read_line(self.table_line(page))
@@ -152,8 +156,12 @@ class BiasModel:
         return pages
 
     def empty_cache(self):
+        """A line whose write back is still due keeps the flips made since
+        its read failed, because the write back leaves their bytes out."""
         self.unreadable.clear()
-        self.flipped_since_failure.clear()
+        for line in list(self.flipped_since_failure):
+            if line not in self.repairs_due:
+                del self.flipped_since_failure[line]
 
     def clear(self):
         """The table reads zero and every page is host-biased."""
@@ -173,19 +181,22 @@ class BiasModel:
         if not self.in_table(page) or page not in self.device:
             return False
         line = self.table_line(page)
-        return line not in self.unreadable or page in self.flipped_since_failure.get(line, ())
+        if line not in self.unreadable and line not in self.repairs_due:
+            return True
+        return page in self.flipped_since_failure.get(line, ())
 
     def read_failed(self, table_line):
         """The fill of a table line returned poison or an error. The line is
         then written back with every page host-biased."""
         self.unreadable.add(table_line)
         self.repairs_due.add(table_line)
+        self.repair_base[table_line] = self.base_mb
 
     def may_leave_out(self, line, offset):
         """Whether a write back of the line may leave out the byte at the
         offset: only that of a page that flipped, or may be flipping, since
         the line's read failed."""
-        page = self.page_of_table_byte(line, offset)
+        page = self.page_of_table_byte(line, offset, self.repair_base.get(line))
         return (
             page in self.flipped_since_failure.get(line, ())
             or self._may_count(page)
@@ -207,16 +218,22 @@ class BiasModel:
         write, so a byte left out holds what memory held."""
         if poison:
             return f"write back of table line {line:#x} carries the poison flag"
+        base_mb = self.repair_base.get(line)
+        flipped = self.flipped_since_failure.get(line, ())
         for offset in range(PAGES_PER_TABLE_LINE):
             byte = (data >> (8 * offset)) & 0xFF
+            page = self.page_of_table_byte(line, offset, base_mb)
             if strb >> offset & 1:
                 if byte:
                     return f"write back of table line {line:#x} writes {byte:#x} to byte {offset}, expected 0"
+                # The flip's byte was written first, so the write back must leave it out
+                if page in flipped:
+                    return (
+                        f"write back of table line {line:#x} overwrites byte {offset} of page {page:#x}, "
+                        "which flipped to device bias after the read failed"
+                    )
             elif not self.may_leave_out(line, offset):
-                return (
-                    f"write back of table line {line:#x} leaves out byte {offset}, whose page "
-                    f"{self.page_of_table_byte(line, offset):#x} did not flip"
-                )
+                return f"write back of table line {line:#x} leaves out byte {offset}, whose page {page:#x} did not flip"
         return None
 
     def take_repair(self, line, data, poison, cycle, strb=(1 << PAGES_PER_TABLE_LINE) - 1):
@@ -227,9 +244,11 @@ class BiasModel:
             return False
         self.repairs_due.discard(line)
         self.repaired.append((cycle, line, strb))
-        for offset in range(PAGES_PER_TABLE_LINE):
-            if strb >> offset & 1:
-                self.device.discard(self.page_of_table_byte(line, offset))
+        # A write back to a table that has since moved changes no page's bias
+        if self.repair_base.pop(line, None) == self.base_mb:
+            for offset in range(PAGES_PER_TABLE_LINE):
+                if strb >> offset & 1:
+                    self.device.discard(self.page_of_table_byte(line, offset))
         self.memory.write_line(line, data, False)
         return True
 
@@ -414,4 +433,5 @@ class BiasModel:
         self.readers.clear()
         self.expected_host_flips.clear()
         self.repairs_due.clear()
+        self.repair_base.clear()
         self.empty_cache()
