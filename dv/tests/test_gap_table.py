@@ -41,6 +41,7 @@ HELD_VALUE = 0x5A5A_0000_0000_0001
 MOVED_BASE_MB = 0x900
 
 HOLD_CYCLES = 1_500
+RECALL_TIMEOUT = 16_384
 ISSUE_LIMIT = 600
 FLIP_LIMIT = 1_200
 REPAIR_LIMIT = 4_000
@@ -437,3 +438,72 @@ class test_write_back_bound_under_flips(DcohBaseTest):
         expect_line(env, bad_line, 0, "after the write-back")
         await watch.check(flips=len(pages))
         await env.finish("write_back_bound_under_flips")
+
+
+# WRITE-BACK PASSES A FLIP'S RECALL
+@for_builds("1h", "2h")
+class test_write_back_passes_flip_recall(DcohBaseTest):
+    """Host 0 holds a modified line of a page that collects enough atomics to
+    flip, and keeps the INV of the flip's recall unanswered. A table line of
+    another page is read with poison meanwhile. Its write-back does not wait
+    for the recall: it is issued before the flip's table write, while the
+    INV is still held, and the flip's byte lands after it."""
+
+    watchdog_cycles = 40_000
+    coherent = True
+    bench_class = AccelEnv if BUILD == "1h" else DcohEnv
+    start_options = {"enable": False}
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        watch = await place_table(env)
+        agent = env.host[0]
+
+        def address(page, offset):
+            return env.host_address(0, (page << LINE_BITS_OF_PAGE) + offset)
+
+        flip_page = page_of_line(agent.dpa_line(address(MOVE_FLIP_PAGE, 0)))
+        bad_page = page_of_line(agent.dpa_line(address(MOVE_PAGE, 0)))
+        flip_line = watch.bias.table_line(flip_page)
+        bad_line = watch.bias.table_line(bad_page)
+        table_writes = watch_table_writes(env, watch, {flip_line, bad_line})
+        returned = watch_read_data(env, bad_line)
+        held = await hold_line(env, 0, address(MOVE_FLIP_PAGE, 0), HELD_VALUE)
+
+        # FLIP STOPPED AT ITS RECALL
+        await env.set_snoop_timeout(RECALL_TIMEOUT)
+        agent.hold_snoops()
+        snoops_before = len(agent.snoops)
+        indices = [(MOVE_FLIP_PAGE << LINE_BITS_OF_PAGE) + offset for offset in range(8, 16)]
+        atomics = await hot_atomics(env, indices, False)
+
+        def recalled():
+            return any(snoop.line == held for snoop in agent.snoops[snoops_before:])
+
+        if not await wait_for(env, recalled, FLIP_LIMIT, f"the INV of line {held:#x} for the flip"):
+            env.check()
+
+        # POISONED READ DURING THE RECALL
+        watch.fail_next_fill(bad_page, "poison")
+        bad_reader = traffic.read(env, 0, MOVE_PAGE << LINE_BITS_OF_PAGE)
+        env.send(bad_reader)
+        await wait_answered(env, [bad_reader])
+        await wait_for(env, lambda: any(line == bad_line for _, line in table_writes), ISSUE_LIMIT,
+                       f"the write-back of table line {bad_line:#x} while the flip's recall is held")
+        written = [(cycle, line) for cycle, line in table_writes]
+        if any(line == flip_line for _, line in written):
+            env.error(f"the flip of page {flip_page:#x} wrote the table before its recall was answered")
+        agent.release_snoops()
+        await wait_answered(env, atomics)
+        await settle(env)
+        await wait_flip_idle(env)
+
+        env.log.info("poisoned read returned at %s, table writes %s", returned, table_writes)
+        order = [line for _, line in table_writes]
+        if order[:2] != [bad_line, flip_line] and flip_line != bad_line:
+            env.error(f"table writes went to lines {[hex(line) for line in order]}, expected the write-back "
+                      f"of {bad_line:#x} first and then the flip's write of {flip_line:#x}")
+        expect_line(env, bad_line, 0, "after the write-back")
+        expect_line(env, flip_line, expected_table_line({flip_page}, watch, flip_line), "after the flip")
+        await watch.check(flips=1)
+        await env.finish("write_back_passes_flip_recall")
