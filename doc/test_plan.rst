@@ -148,6 +148,10 @@ Tests
    "``test_gap_lane_rate``", "``test_lane1_rate_during_bias_walks``", "1H, 2H", "host 0 flips three pages back and forth with 48 reads parked behind each flip. Host 1's read and write mix keeps 0.9 messages per cycle over 8,192 cycles (2H), and accelerator reads and writes keep 0.9 line requests per cycle over 2,048 cycles (1H)"
    "``test_gap_set_invalidation``", "``test_silent_set_invalidations_within_bound``", "2H", "uncorrectable errors in six filter sets while host 1 never answers. Every read that met an error set is answered within the response bound"
    "", "``test_eight_silent_set_invalidations_within_bound``", "2H", "the same with eight sets, four locked at once and four waiting for a lock entry, the most for which the specification keeps the response bound"
+   "``test_gap_table``", "``test_write_back_held_while_line_flips``", "1H, 2H", "a table line whose byte says device is read with poison while host 0 takes lines of the page, and memory holds the write-back's response. The bias cache is emptied, a read of another page of the line waits for its fill and atomics flip a third page. No read of the line reaches memory before the write-back's response, the line ends with only the flipped byte, the device atomic snoops host 0 and an ``RD_S`` flips the page back"
+   "", "``test_write_back_stays_with_moved_table``", "1H, 2H", "a flip's table write is held at memory while another table line is read with poison, and ``BIAS_BASE`` then moves the table. The write-back goes to the old table, the new table is not written, and its device page is flipped back by an ``RD_S``"
+   "", "``test_write_back_bound_under_flips``", "1H, 2H", "64 flips to host bias run back to back while a table line of another page is read with poison. At most one other table write goes between the read's data and the write-back"
+   "", "``test_write_back_passes_flip_recall``", "1H, 2H", "a flip waits for host 0 to answer its recall while another table line is read with poison. The write-back is issued before the flip's table write"
    "``test_gap_registers``", "``test_quarantine_clamped_to_depth``", "1H, 2H", "``QUARANTINE`` reads back clamped to the quarantine table's depth (64 in 1H, 32 in 2H)"
    "", "``test_quarantine_late_response_after_clamp``", "1H, 2H", "with ``QUARANTINE`` written as 255, a late answer after the depth less one further timeouts is logged as late, not as an unknown tag"
    "", "``test_event_in_clear_cycle``", "1H, 2H", "memory reads and writes, the table read of an ``RD_S`` and the table write of a flip are issued at a sweep of cycles around an ``EVENT_CLEAR`` write, timed by their AR or AW. Table accesses must go from not counted to counted at the same offset as memory accesses, as an event of the clear's own cycle is counted after it"
