@@ -551,10 +551,26 @@ Synthesis
 
 The unit with its wrapper (``tb_bias``, full size) was synthesized at the
 slow corner for 400 MHz with the block's constraints, which give every port
-30% of the period. The worst slack before placement is +39 ps with no
-failing endpoint, in 37,000 cells (6,100 flops) and 13,800 um2, of which
-8,800 um2 are the 32 register-file macros. The worst path runs through the
-hot-page detector's page compare and entry pick.
+30% of the period, with the script and settings of ``make synth``. The table
+compares the unit before and after the write-back queue.
+
+=====================  ========  ========
+Bias unit              Before    After
+=====================  ========  ========
+Cells                  39,792    44,545
+Registers              6,815     7,352
+Area (um2)             14,157    14,744
+Macro area (um2)       8,806     8,806
+Worst slack (ps)       -33.7     +43.5
+Total negative (ps)    -151      0
+Failing endpoints      6         0
+Estimated slack (ps)   +38       +35
+=====================  ========  ========
+
+Before, the only failing group ran from the ``wr_done_valid`` port into the
+read report queue. After, no endpoint fails, and the worst path in the layout
+estimate runs from a fill buffer's line through the answer-stage compare into
+its page mask.
 
 One memory channel with its table port, synthesized alone in the same way,
 has a worst slack of +189 ps, in the ID lists as before the table port
@@ -589,3 +605,15 @@ Known limits
   within the requests of the last few cycles, so in random runs it checks
   that every flip was asked for, and the directed tests check the exact
   threshold, window and capacity.
+- A change of ``BIAS_BASE`` or ``BIAS_SIZE`` empties the cache but does not
+  mark fill buffers stale. A table read outstanding across the change still
+  writes its data into the cache, and a buffer holding data still answers
+  lookups of its table line until it is freed. Both come from the old table.
+- A write-back leaves the bytes of flipped pages out of its strobe and clears
+  the line's poison only because the memory stores ``WUSER`` with every
+  write, partial ones included. A memory that kept a line's poison across a
+  partial write would return the line poisoned again, and the flipped page
+  would then read as host-biased.
+- A write-back waits for at most 15 table writes, but their length in cycles
+  depends on how fast the memory accepts and answers them, so no bound in
+  cycles is given.
