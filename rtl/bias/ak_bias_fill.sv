@@ -25,7 +25,7 @@ module ak_bias_fill
     input logic stale_all,  // the table was cleared under every read in flight
 
     // WRITE-BACKS OF BAD READS
-    input logic [BiasFillBuffers-1:0] read_held,  // the line's write-back is pending
+    input logic [  BiasFillBuffers-1:0] read_held,  // the line's write-back is pending
     input logic [RewriteCountWidth-1:0] rewrite_pending,
 
     // STATE

@@ -399,7 +399,7 @@ module ak_bias_unit
 
   // WRITE-BACKS OF BAD READS
   // A write-back goes ahead of the next flip's table write, but never between
-  // a flip's write and its update, so it waits for one flip write at most.
+  // a flip's write and its update, so the flip's byte is left out in time.
   ak_bias_rewrite u_rewrite (
       .clk             (clk),
       .rst_n           (rst_n),
