@@ -1,7 +1,7 @@
 import os
 
 import pyuvm
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import RisingEdge
 
 from env import DcohEnv, traffic
 from env.accel_agent import AccelEnv
@@ -490,8 +490,7 @@ class test_write_back_passes_flip_recall(DcohBaseTest):
         await wait_answered(env, [bad_reader])
         await wait_for(env, lambda: any(line == bad_line for _, line in table_writes), ISSUE_LIMIT,
                        f"the write-back of table line {bad_line:#x} while the flip's recall is held")
-        written = [(cycle, line) for cycle, line in table_writes]
-        if any(line == flip_line for _, line in written):
+        if any(line == flip_line for _, line in table_writes):
             env.error(f"the flip of page {flip_page:#x} wrote the table before its recall was answered")
         agent.release_snoops()
         await wait_answered(env, atomics)
@@ -500,7 +499,7 @@ class test_write_back_passes_flip_recall(DcohBaseTest):
 
         env.log.info("poisoned read returned at %s, table writes %s", returned, table_writes)
         order = [line for _, line in table_writes]
-        if order[:2] != [bad_line, flip_line] and flip_line != bad_line:
+        if order[:2] != [bad_line, flip_line]:
             env.error(f"table writes went to lines {[hex(line) for line in order]}, expected the write-back "
                       f"of {bad_line:#x} first and then the flip's write of {flip_line:#x}")
         expect_line(env, bad_line, 0, "after the write-back")
