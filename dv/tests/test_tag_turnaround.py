@@ -53,13 +53,15 @@ class TurnaroundBench(DcohEnv):
     def __init__(self, dut, **options):
         super().__init__(dut, **options)
         self.follow = {}  # (host, tag) -> (request, cycles after the response)
-        self.answers = {}  # id of a request -> fields of its responses
+        # Keyed by id, with the request kept alive so that its id is never
+        # reused by a later request
+        self.answers = {}  # id of a request -> (request, fields of its responses)
 
     def on_response(self, host, channel, fields, cycle):
         request = self.scoreboard.pending.get((host, fields["tag"]))
         super().on_response(host, channel, fields, cycle)
         if request is not None:
-            self.answers.setdefault(id(request), []).append(dict(fields, channel=channel))
+            self.answers.setdefault(id(request), (request, []))[1].append(dict(fields, channel=channel))
         plan = self.follow.pop((host, fields["tag"]), None)
         if plan is None:
             return
@@ -151,12 +153,12 @@ async def run_case(env, watch, host, first_kind, new_kind, gap, line):
     env.send(check)
     await wait_for(env, lambda: check.response_cycle >= 0, env.model.bound(check) + ANSWER_SLACK)
     want = old_value if new_kind == "RD" else new_value
-    got = [fields.get("data") for fields in env.answers.get(id(check), [])]
+    got = [fields.get("data") for fields in env.answers.get(id(check), (check, []))[1]]
     if got != [want]:
         env.error(f"{name}: a read of line {new_line:#x} afterwards returned "
                   f"{describe_data(got)}, expected {describe_data([want])}")  # fmt: skip
     if new_kind == "RD":
-        got = [fields.get("data") for fields in env.answers.get(id(new), [])]
+        got = [fields.get("data") for fields in env.answers.get(id(new), (new, []))[1]]
         if got and got != [want]:
             env.error(f"{name}: the new RD returned {describe_data(got)}, expected {describe_data([want])}")
 
