@@ -13,7 +13,7 @@ covers the case. Every test named there runs in CI (``make test``).
 Later findings are in the same table. B1 to B4 come from a review of the
 registered bias answer (one added cycle between the bias cache and the
 tracker's link stage), made before its RTL was written by a reader who had only
-the specification and a one-page note of the stage. G1 to G12 are gaps found in
+the specification and a one-page note of the stage. G1 to G15 are gaps found in
 the built design by tests and probes.
 
 .. list-table::
@@ -389,3 +389,31 @@ the built design by tests and probes.
        FIFO, so a writeback never waits for a credit behind requests.
      - ``test_page_bias.test_writeback_behind_own_waiters`` (1H and 2H, full
        and 64-tracker size).
+   * - G13
+     - The write-back of a bad table read took its DPA from the current
+       ``BIAS_BASE``, so a table move while it waited wrote the new table.
+       It waited for the flip sequencer to be idle, so steady flipping held
+       it and its fill buffer without bound.
+     - High
+     - Write-backs wait in a queue of their own with the DPA their read used,
+       one at a time, ahead of the next flip's table write but never between
+       a flip's write and its end, so each waits for at most 15 other table
+       writes. Reads of a DPA with a write-back pending wait for its
+       response. A flip of a page of the line after the read keeps its byte.
+     - ``test_gap_table`` (four tests, both builds), the bias bench's
+       ``rewrite_after_table_move``, ``read_held_behind_rewrite``,
+       ``rewrite_during_flip_drain``, ``rewrite_after_flip_of_its_line`` and
+       ``flip_after_rewrite_of_its_line``, and the bias checker's
+       ``read_after_rewrite``, whose cover of a held read is hit.
+   * - G14
+     - A request sent in the cycle after the response of its tag was dropped
+       as a reuse and logged, and never answered, because the tag's release
+       passed a register in egress and another in ingress before the lookup
+       took it as free. A ``WR`` sent that way was lost.
+     - High
+     - The lookup also counts the release arriving from egress as free, and
+       a tag taken in that cycle is kept from the registered release by a
+       register of its own.
+     - ``test_tag_turnaround`` (both builds, each host, both channels after
+       both response types, with the two-cycle case as control) and the
+       ingress tag checker in every top-level run.

@@ -720,7 +720,9 @@ device-biased (1).
   flag clear, to the DPA that the read used. No later read of that DPA is
   issued before the write-back's response has returned, so a read after the
   line has left the bias cache finds host bias.
-- A write of ``BIAS_BASE`` or ``BIAS_SIZE`` does not move a pending
+- Software writes ``BIAS_BASE`` or ``BIAS_SIZE`` only while ``STATUS.IDLE``
+  reads 1, because a table read still outstanding at the write fills the
+  bias cache from the table it read. Such a write does not move a pending
   write-back. It still writes the table that its line was read from, and only
   reads of that same DPA wait for it.
 - Write-backs are issued one at a time, in the order their reads returned. A

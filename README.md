@@ -243,12 +243,16 @@ only compute parameters.
 - No top-level test holds more than four snoop requests for one set of
   targets waiting, so the case that the engine's larger request queues fix is
   reached by no test.
-- The write-back of a bias table line whose read failed waits for the flip
-  sequencer to be idle, so steady flipping delays it and holds a fill buffer.
-  It takes its address from the current `BIAS_BASE`, so moving the table
-  while one is pending writes the new table. No test flips a page while its
-  write-back waits, and the check that no read of the line comes before the
-  write-back's response has not been shown to fire.
+- A table read still outstanding when `BIAS_BASE` or `BIAS_SIZE` is written
+  fills the bias cache from the old table, and a fill buffer holding data
+  answers lookups of its line until it is freed. The specification therefore
+  lets software move the table only while `STATUS.IDLE` reads 1.
+- The write-back of a bad table line leaves the bytes of pages flipped since
+  the read out of its strobe. It clears the line's poison only because the
+  memory stores the `WUSER` flag with every write, partial ones included, as
+  the memory rules of the specification require. At the top level the
+  flip's table write always followed the write-back in the tests, so the
+  other order is tested only by the bias unit bench.
 - The tracker proofs are bounded (depth 11, drain 44) at four entries. The
   filter, engine and bias stand-ins are free within their interface rules,
   but `WR_EVICT`, `EVICT`, victim recalls and flip probes and recalls are not
