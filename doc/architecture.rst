@@ -307,7 +307,9 @@ match, every valid entry on the new line, so the link stage knows all of them.
 A ``WR_EVICT`` from host h merges when one of them waits for its pass, has a
 snoop to h still to send or outstanding, or becomes active in this very cycle
 through a wake-up or a same-cycle head on lane 0. A pass of the target decided
-in the same cycle keeps the merge only if h was its exclusive holder. Each
+in the same cycle takes a first-place merge only if h was its exclusive
+holder, and a second-place merge only if it snoops h. Such a pass holds the
+target's memory read as for any earlier merge. Each
 target has a second merge place for the host that does not hold the first, so
 a writeback from a host without the line cannot shut out the owner's. The
 target waits for the fills of both merged writers. A merged
@@ -323,26 +325,40 @@ an entry that keeps memory data, for a landing grant under the same rule as
 the engine's. The route names the target's slot when the data lands and the
 writeback's own slot otherwise. The target waits for the writeback's fill
 before it uses its slot, and a target that has passed holds its memory read
-until then. A writeback whose host has a live ``INV`` for the line or a live
-``INV_SET`` for its set at the check is good. Otherwise it is stale, and is
-answered ``CMP``, writes nothing and is logged once as
-``ElogStaleWriteback``, in these cases:
+until then. The check answers whether h has a live ``INV`` of the line, a
+live ``INV`` or ``INV_SET`` at all, and a quarantined tag for the line or its
+set.
 
-- the check finds a quarantined tag of h for the line or its set;
-- it merged into an entry that still waited for its pass, and that pass shows
-  h was not the exclusive holder. The dirty mark is cleared and the target
-  reads memory, unless a second-place writeback has already landed;
-- it took the second place without a live snoop, and the target's pass sends
-  no ``INV`` to h. Such a writeback waits at the head of its route queue until
-  the target has passed or its pass has been refused, and when it lands it
-  keeps any later first-place writeback from landing. One that landed after a
-  refusal and is found stale poisons the line when the first place's host is
-  the exclusive holder, and clears the dirty mark otherwise;
-- it joined the chain and its own pass reports ``requester_excl`` clear.
+Each merge place is judged once, at its route, at the target's pass or at a
+refusal of that pass by a locked set (``PassLocked`` or ``PassSetErr``). The
+target keeps the results in per-entry flags (first place routed, stale or
+kept, second place landed, waiting or kept, and a locked-set refusal seen).
+A route does not leave its queue in a cycle in which its target has a pass
+result, and lane 1 waits while lane 0 routes to the same target, so no two
+judgements of one target meet in a cycle. The route judges:
 
-The live answer matters for a writeback that crosses an ``INV_SET``. Its
-target passes only after the set has been emptied, so the pass can no longer
-show h as the holder.
+- a writer whose host has a live ``INV`` of the line: kept;
+- a writer whose host has a live ``INV_SET`` and no live ``INV`` of the line,
+  or a writer checked before the target first met a locked set: kept unless
+  the other place is kept;
+- a first place after the target's pass: kept unless that pass failed it;
+- a second place after the pass: kept if the pass snooped h. Without a live
+  snoop it waits at the head of its route queue until the target has passed
+  or its pass has been refused. After a refusal it lands and waits for the
+  next pass or locked-set refusal, and a landed second place keeps any later
+  first-place route from landing;
+- any writer with a quarantined tag of h: stale.
+
+A first place that landed before the pass waits for it, and is kept if the
+pass shows h was the exclusive holder. The target's first locked-set refusal
+judges the waiting places under the set rule, and keeps the second when both
+wait. A stale place is
+answered ``CMP``, writes nothing and is logged as ``ElogStaleWriteback``,
+the route's from the writer's entry and the pass's from up to two log ports
+per result port. A stale first place clears the dirty mark unless a second
+place has landed. A stale second place that landed over kept first-place data
+poisons the line, and clears the dirty mark otherwise. A writeback that joined
+the chain is stale when its own pass reports ``requester_excl`` clear.
 
 Recalls
 ~~~~~~~

@@ -594,19 +594,41 @@ Writebacks
   an entry and chains like a write.
 - The active entry has one merge place for each host, so a writeback from a
   host that does not own the line never keeps the owner's writeback from
-  merging. The first writeback to merge is kept when h had a live ``INV`` or
-  ``INV_SET`` at its check, when it merged after the entry's filter pass, or
-  when that pass finds h the exclusive holder. A writeback that merges after one from the other host is
-  kept when h had a live ``INV`` or ``INV_SET`` at its check, or else when the
-  entry's filter pass sends an ``INV`` to h. Without a live snoop its data is
-  written only after that pass, so h's snoop responses wait in ingress until
-  then, or until the pass is refused. After a refusal the data is written at
-  once and the later pass judges it. If that pass sends no ``INV`` to h and
-  finds the first writeback's host the exclusive holder, the first data may
-  be lost, so the line is poisoned. A kept writeback of the second place
-  replaces the data of the first.
-  A merged writeback that is not kept is stale. It keeps its ``CMP``, and its
-  data is discarded and logged (``ElogStaleWriteback``).
+  merging. Every merged writeback is judged exactly once, as kept or stale,
+  also when its data lands in the same cycle as its target's filter pass.
+- Outside a set invalidation the first writeback to merge is kept when h had
+  a live ``INV`` of the line at its check, when it merged after the entry's
+  filter pass, or when that pass finds h the exclusive holder. A writeback
+  that merges after one from the other host is kept when h had a live ``INV``
+  of the line at its check, or else when the entry's filter pass sends an
+  ``INV`` to h. Without a live snoop its data is written only after that
+  pass, so h's snoop responses wait in ingress until then, or until the pass
+  is refused. After a refusal the data is written at once and the later pass
+  judges it. If that pass sends no ``INV`` to h while the first writeback is
+  kept, the first data may be lost, so the line is poisoned. A kept
+  writeback of the second place replaces the data of the first.
+- A merged writeback is judged under set invalidation when h had a live
+  ``INV_SET`` for the line's set at its check and no live ``INV`` of the line,
+  or when it was checked, and not yet judged, before the target's filter pass
+  was first refused by a locked set (or by an uncorrectable error in the
+  set). The filter's record of the set is lost, so the block cannot tell
+  which host owns the line. A writeback checked after that refusal without a
+  live ``INV_SET`` is judged by the target's pass, because its host has
+  either answered the ``INV_SET`` already or not yet been sent it. Such a writeback is kept unless the writeback in the other
+  host's place of the same entry is already kept, in which case it is stale,
+  so the first kept writeback stands. When one refusal judges both places,
+  the second place is kept, because its data landed last. A second-place
+  writeback found stale after its data landed over kept data of the first
+  place poisons the line.
+- A merged writeback that is not kept is stale. It keeps its ``CMP``, and its
+  data is discarded and logged (``ElogStaleWriteback``). Two stale places
+  found at one pass give two log entries.
+- The target does not go on (no memory read or write of its slot, no
+  response) before the data of every writeback merged into it, kept or
+  stale, has been written. A writeback merges in the same cycle as its
+  target's filter pass only when that pass sends an ``INV`` to h (for the
+  first place, when it finds h the exclusive holder), so the target then
+  also waits for h's answer.
 - An ``EVICT`` that finds any entry on its line, active or still waiting in
   the line's chain, is answered ``CMP`` at once and takes no tracker entry.
   The host's presence bit stays in the filter until a later pass of the line

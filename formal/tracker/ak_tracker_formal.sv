@@ -254,6 +254,7 @@ module ak_tracker_formal
   assign snoop.land_valid           = land_valid;
   assign snoop.land_entry           = EntryWidth'(land_entry);
   assign snoop.wb_check_live        = 1'b0;
+  assign snoop.wb_check_line_live = 1'b0;
   assign snoop.wb_check_quarantined = 1'b0;
 
   // BIAS UNIT

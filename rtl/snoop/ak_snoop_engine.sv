@@ -614,6 +614,8 @@ module ak_snoop_engine
   assign snoop_timeout = snoop_timeout_q;
 
   // WRITEBACK CHECK
+  logic [MaxSnoops-1:0] wb_line_hit;  // live INV of the line itself
+
   for (genvar slot = 0; slot < MaxSnoops; slot++) begin : g_wb
     localparam int unsigned SlotHost = (HOSTS == 2) ? slot / SlotsPerHost : 0;
 
@@ -622,9 +624,11 @@ module ak_snoop_engine
         slot_line_q[slot][SetBits-1:0] == snoop.wb_check_line[SetBits-1:0] &&
         (slot_set_q[slot] ||
          slot_line_q[slot][LineAddrWidth-1:SetBits] == snoop.wb_check_line[LineAddrWidth-1:SetBits]);
+    assign wb_line_hit[slot] = wb_slot_hit[slot] && !slot_set_q[slot];
   end
 
   assign snoop.wb_check_live = snoop.wb_check_valid && wb_slot_hit != '0;
+  assign snoop.wb_check_line_live = snoop.wb_check_valid && wb_line_hit != '0;
   assign snoop.wb_check_quarantined = snoop.wb_check_valid &&
       (wb_quarantined & snoop.wb_check_host[HOSTS-1:0]) != '0;
 

@@ -90,6 +90,9 @@ module ak_tracker
   logic         [TRACKERS-1:0]                    entry_snoop_wait;
   logic         [TRACKERS-1:0]                    entry_merge_wait;
   logic         [TRACKERS-1:0]                    entry_merge_rejected;
+  logic         [TRACKERS-1:0]                    entry_merge_first_kept;
+  logic         [TRACKERS-1:0]                    entry_merge_second_kept;
+  logic         [TRACKERS-1:0]                    entry_merge_set_refused;
   logic         [TRACKERS-1:0]                    entry_dirty;
   logic         [TRACKERS-1:0]                    entry_line_poison;
   logic         [TRACKERS-1:0]                    entry_stale;
@@ -184,11 +187,11 @@ module ak_tracker
   logic           [FilterResultPorts-1:0]                        result_retry;
   logic           [FilterResultPorts-1:0]                        result_stale;
   logic           [FilterResultPorts-1:0]                        result_reject;
-  logic           [FilterResultPorts-1:0]                        result_verdict;
+  logic           [FilterResultPorts-1:0]                        result_merge;
   logic           [FilterResultPorts-1:0]                        result_own_stale;
   logic           [FilterResultPorts-1:0]                        snoop_bypass;
-  logic           [FilterResultPorts-1:0]                        stale_pass_valid;
-  logic           [FilterResultPorts-1:0][       EntryWidth-1:0] stale_pass_entry;
+  logic           [2*FilterResultPorts-1:0]                      stale_pass_valid;
+  logic           [2*FilterResultPorts-1:0][     EntryWidth-1:0] stale_pass_entry;
   logic           [FilterResultPorts-1:0][       FilterWays-1:0] entry_busy;
 
   logic                                         done_valid;
@@ -209,6 +212,7 @@ module ak_tracker
   logic [NumLanes-1:0]                 route_second;
   logic [NumLanes-1:0]                 route_land;
   logic [NumLanes-1:0]                 route_stale;
+  logic [NumLanes-1:0]                 route_kept;
   logic [NumLanes-1:0]                 route_live;
   logic [NumLanes-1:0]                 route_poison;
 
@@ -341,7 +345,6 @@ module ak_tracker
       .wake_entry          (wake_entry),
       .result_valid        (result_valid),
       .result              (result),
-      .result_verdict      (result_verdict),
       .transparent         (transparent),
       .solo_valid          (solo_valid),
       .solo_entry          (solo_entry),
@@ -349,7 +352,11 @@ module ak_tracker
       .merge_second        (merge_second),
       .merge_target        (merge_target),
       .merge_writer        (merge_writer),
+      .result_merge        (result_merge),
       .merge_rejected      (entry_merge_rejected),
+      .merge_first_kept    (entry_merge_first_kept),
+      .merge_second_kept   (entry_merge_second_kept),
+      .merge_set_refused   (entry_merge_set_refused),
       .entry_passed        (entry_passed),
       .entry_refused       (entry_pass_refused),
       .entry_snoop_hosts   (entry_snoop_hosts),
@@ -360,6 +367,7 @@ module ak_tracker
       .wb_check_host       (snoop.wb_check_host),
       .wb_check_line       (snoop.wb_check_line),
       .wb_check_live       (snoop.wb_check_live),
+      .wb_check_line_live  (snoop.wb_check_line_live),
       .wb_check_quarantined(snoop.wb_check_quarantined),
       .route_valid         (route_valid),
       .route_writer        (route_writer),
@@ -369,6 +377,7 @@ module ak_tracker
       .route_second        (route_second),
       .route_land          (route_land),
       .route_stale         (route_stale),
+      .route_kept          (route_kept),
       .route_live          (route_live),
       .route_poison        (route_poison)
   );
@@ -413,6 +422,7 @@ module ak_tracker
       .result_done     (result_done),
       .result_stale    (result_stale),
       .read_needed     (entry_read_needed),
+      .result_merge    (result_merge),
       .result_retry    (result_retry),
       .result          (result),
       .done_valid      (done_valid),
@@ -432,6 +442,7 @@ module ak_tracker
       .route_second    (route_second),
       .route_land      (route_land),
       .route_stale     (route_stale),
+      .route_kept      (route_kept),
       .route_live      (route_live),
       .route_poison    (route_poison),
       .fill_valid      (fill_valid),
@@ -452,6 +463,9 @@ module ak_tracker
       .snoop_wait      (entry_snoop_wait),
       .merge_wait      (entry_merge_wait),
       .merge_rejected  (entry_merge_rejected),
+      .merge_first_kept (entry_merge_first_kept),
+      .merge_second_kept(entry_merge_second_kept),
+      .merge_set_refused(entry_merge_set_refused),
       .dirty           (entry_dirty),
       .line_poison     (entry_line_poison),
       .stale           (entry_stale),
@@ -467,7 +481,6 @@ module ak_tracker
       .merge_taken     (merge_taken),
       .pass_refused    (entry_pass_refused),
       .result_reject   (result_reject),
-      .result_verdict  (result_verdict),
       .result_own_stale(result_own_stale),
       .stale_log_valid (stale_pass_valid),
       .stale_log_entry (stale_pass_entry),
@@ -606,6 +619,7 @@ module ak_tracker
       .result_retry    (result_retry),
       .result_reject   (result_reject),
       .result_stale    (result_own_stale),
+      .result_merge    (result_merge),
       .snoop_bypass    (snoop_bypass),
       .done_valid      (done_valid),
       .done            (done),

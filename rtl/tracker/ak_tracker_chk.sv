@@ -56,6 +56,12 @@ module ak_tracker_chk
     input logic [     TRACKERS-1:0][           1:0] entry_merge_pending,
     input logic [NumMergePorts-1:0]                 merge_done_valid,
     input logic [NumMergePorts-1:0][EntryWidth-1:0] merge_done_entry,
+    input logic [     NumLanes-1:0]                 merge_staged,
+    input logic [     NumLanes-1:0][EntryWidth-1:0] merge_staged_target,
+    input logic [     TRACKERS-1:0]                 merge_first_taken,
+    input logic [     TRACKERS-1:0]                 merge_second_taken,
+    input logic [     TRACKERS-1:0]                 merge_first_judge,
+    input logic [     TRACKERS-1:0]                 merge_second_judge,
 
     // QUEUES
     input logic [NumPushPorts-1:0]                 push_valid,
@@ -866,6 +872,69 @@ module ak_tracker_chk
   merge_places_kept :
   assert property (@(posedge clk) disable iff (!rst_n) !merge_places_over)
   else $error("ak_tracker: an entry holds more merged writers than merge places");
+
+  // Every place taken is judged exactly once before its target retires, and
+  // no target takes a step while a merged writer's data is still to land.
+  // A merge staged now was decided with the step.
+  logic [TRACKERS-1:0] first_judged_q;
+  logic [TRACKERS-1:0] second_judged_q;
+  logic                judged_twice;
+  logic                retired_unjudged;
+  logic                step_before_landing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_judged_q  <= '0;
+      second_judged_q <= '0;
+    end else begin
+      first_judged_q  <= first_judged_q | merge_first_judge;
+      second_judged_q <= second_judged_q | merge_second_judge;
+      for (int port = 0; port < NumRetirePorts; port++) begin
+        if (retire_valid[port]) begin
+          first_judged_q[IndexWidth'(retire_entry[port])]  <= 1'b0;
+          second_judged_q[IndexWidth'(retire_entry[port])] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    judged_twice     = ((merge_first_judge & first_judged_q) |
+        (merge_second_judge & second_judged_q)) != '0;
+    retired_unjudged = 1'b0;
+    for (int port = 0; port < NumRetirePorts; port++) begin
+      logic [IndexWidth-1:0] entry;
+      entry = IndexWidth'(retire_entry[port]);
+      retired_unjudged = retired_unjudged || (retire_valid[port] &&
+          ((merge_first_taken[entry] && !first_judged_q[entry] && !merge_first_judge[entry]) ||
+           (merge_second_taken[entry] && !second_judged_q[entry] &&
+            !merge_second_judge[entry])));
+    end
+    step_before_landing = 1'b0;
+    for (int port = 0; port < NumPushPorts; port++) begin
+      logic [IndexWidth-1:0] entry;
+      entry = IndexWidth'(push_entry[port]);
+      if (push_valid[port]) begin
+        step_before_landing = step_before_landing || entry_merge_pending[entry] != '0;
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          step_before_landing = step_before_landing ||
+              (merge_staged[lane] && merge_staged_target[lane] == push_entry[port]);
+        end
+      end
+    end
+  end
+
+  merge_judged_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !judged_twice)
+  else $error("ak_tracker: a merge place is judged twice");
+
+  merge_judged_before_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) !retired_unjudged)
+  else $error("ak_tracker: an entry retires with a merge place not judged");
+
+  merge_landed_before_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !step_before_landing)
+  else $error("ak_tracker: an entry takes a step before its merged data has landed");
 
   for (genvar port = 0; port < NumMergePorts; port++) begin : g_merge_done
     merge_done_after_last_fill :

@@ -26,6 +26,7 @@ module ak_tracker_coherence
     input logic           [FilterResultPorts-1:0] result_retry,  // back to its pass queue
     input filter_result_t [FilterResultPorts-1:0] result,
     input logic           [         TRACKERS-1:0] read_needed,  // the entry reads memory
+    input logic           [FilterResultPorts-1:0] result_merge,  // a writeback merges into it now
 
     // SNOOP ENGINE
     input  logic                  done_valid,
@@ -48,6 +49,7 @@ module ak_tracker_coherence
     input logic [NumLanes-1:0]                 route_second,
     input logic [NumLanes-1:0]                 route_land,
     input logic [NumLanes-1:0]                 route_stale,
+    input logic [NumLanes-1:0]                 route_kept,
     input logic [NumLanes-1:0]                 route_live,    // a snoop of the writer was live
     input logic [NumLanes-1:0]                 route_poison,
 
@@ -77,6 +79,9 @@ module ak_tracker_coherence
     output logic [TRACKERS-1:0]                snoop_wait,
     output logic [TRACKERS-1:0]                merge_wait,
     output logic [TRACKERS-1:0]                merge_rejected,
+    output logic [TRACKERS-1:0]                merge_first_kept,
+    output logic [TRACKERS-1:0]                merge_second_kept,
+    output logic [TRACKERS-1:0]                merge_set_refused,  // a pass met a locked set
     output logic [TRACKERS-1:0]                dirty,
     output logic [TRACKERS-1:0]                line_poison,
     output logic [TRACKERS-1:0]                stale,
@@ -94,10 +99,9 @@ module ak_tracker_coherence
 
     // PER-PORT ANSWERS
     output logic [FilterResultPorts-1:0]                 result_reject,  // routed merge dropped now
-    output logic [FilterResultPorts-1:0]                 result_verdict, // merge not yet routed fails
     output logic [FilterResultPorts-1:0]                 result_own_stale,
-    output logic [FilterResultPorts-1:0]                 stale_log_valid,
-    output logic [FilterResultPorts-1:0][EntryWidth-1:0] stale_log_entry,
+    output logic [2*FilterResultPorts-1:0]                 stale_log_valid,
+    output logic [2*FilterResultPorts-1:0][EntryWidth-1:0] stale_log_entry,
     output logic [NumMergePorts-1:0]                     merge_done_valid,
     output logic [NumMergePorts-1:0][EntryWidth-1:0]     merge_done_entry
 );
@@ -117,7 +121,13 @@ module ak_tracker_coherence
   logic [TRACKERS-1:0][1:0]            merge_pending;  // merged writers not yet filled
   logic [TRACKERS-1:0]                 merge_routed;
   logic [TRACKERS-1:0]                 merge_bad;      // the writer was found stale at its route
-  logic [TRACKERS-1:0]                 merge_confirmed;  // the writer's snoop was live at its route
+  logic [TRACKERS-1:0]                 merge_confirmed;  // the first place is kept
+  logic [TRACKERS-1:0]                 merge_second_kept_q;
+  logic [TRACKERS-1:0]                 set_refused_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  logic [TRACKERS-1:0]                 first_judge;      // a place is judged in this cycle
+  logic [TRACKERS-1:0]                 second_judge;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Writeback side
   logic [TRACKERS-1:0]                 check_live;
@@ -150,6 +160,7 @@ module ak_tracker_coherence
   logic [NumLanes-1:0]                 route_second_q;
   logic [NumLanes-1:0]                 route_land_q;
   logic [NumLanes-1:0]                 route_stale_q;
+  logic [NumLanes-1:0]                 route_kept_q;
   logic [NumLanes-1:0]                 route_live_q;
   logic [NumLanes-1:0]                 route_poison_q;
   logic [TRACKERS-1:0]                 dirty_q;
@@ -161,6 +172,10 @@ module ak_tracker_coherence
   logic [FilterResultPorts-1:0]                 reject_staged_q;
   logic [FilterResultPorts-1:0]                 verdict_staged_q;
   logic [FilterResultPorts-1:0]                 doubt_staged_q;
+  logic [FilterResultPorts-1:0]                 first_kept_staged_q;
+  logic [FilterResultPorts-1:0]                 first_drop_staged_q;
+  logic [FilterResultPorts-1:0]                 second_kept_staged_q;
+  logic [FilterResultPorts-1:0]                 second_judged_staged_q;
   logic [FilterResultPorts-1:0][EntryWidth-1:0] verdict_entry_q;
   logic [TRACKERS-1:0]                          merge_rejected_q;
 
@@ -181,6 +196,7 @@ module ak_tracker_coherence
       .rst_n              (rst_n),
       .result_done        (result_done),
       .result_stale       (result_stale),
+      .result_retry       (result_retry),
       .result             (result),
       .merge_valid        (merge_valid),
       .merge_second       (merge_second),
@@ -193,11 +209,11 @@ module ak_tracker_coherence
       .route_second       (route_second),
       .route_land         (route_land),
       .route_stale        (route_stale),
+      .route_kept         (route_kept),
       .route_live         (route_live),
       .route_poison       (route_poison),
       .fill_valid         (fill_valid),
       .fill_entry         (fill_entry),
-      .passed             (passed),
       .merge_taken_q      (merge_taken_q),
       .merge_host         (merge_host),
       .merged_writer      (merged_writer),
@@ -207,6 +223,8 @@ module ak_tracker_coherence
       .merge_routed       (merge_routed),
       .merge_bad          (merge_bad),
       .merge_confirmed    (merge_confirmed),
+      .merge_second_kept  (merge_second_kept),
+      .merge_set_refused  (set_refused_q),
       .check_live_q       (check_live_q),
       .merge_pending      (merge_pending),
       .merged             (merged),
@@ -225,16 +243,20 @@ module ak_tracker_coherence
       .route_second_q     (route_second_q),
       .route_land_q       (route_land_q),
       .route_stale_q      (route_stale_q),
+      .route_kept_q       (route_kept_q),
       .route_live_q       (route_live_q),
       .route_poison_q     (route_poison_q),
       .reject_staged_q    (reject_staged_q),
       .verdict_staged_q   (verdict_staged_q),
       .doubt_staged_q     (doubt_staged_q),
+      .first_kept_staged_q   (first_kept_staged_q),
+      .first_drop_staged_q   (first_drop_staged_q),
+      .second_kept_staged_q  (second_kept_staged_q),
+      .second_judged_staged_q(second_judged_staged_q),
       .verdict_entry_q    (verdict_entry_q),
       .fill_merged_q      (fill_merged_q),
       .fill_target_q      (fill_target_q),
       .result_reject      (result_reject),
-      .result_verdict     (result_verdict),
       .result_own_stale   (result_own_stale),
       .stale_log_valid    (stale_log_valid),
       .stale_log_entry    (stale_log_entry),
@@ -247,6 +269,7 @@ module ak_tracker_coherence
   assign merge_taken = merge_taken_q | first_staged;
 
   assign stale = dropped | (not_exclusive & ~check_live);
+  assign merge_set_refused = set_refused_q;
 
   // LANDING
   // A dirty line may land only while no memory read of the entry can still
@@ -279,7 +302,13 @@ module ak_tracker_coherence
     logic                         own_stale_now;
     logic                         verdict_now;
     logic                         doubt_poison_now;
+    logic                         first_kept_now;
+    logic                         first_drop_now;
+    logic                         second_kept_now;
+    logic                         second_judged_now;
     logic                         refused_now;
+    logic                         locked_now;
+    logic                         result_merge_now;
     logic                         hold_read_now;
     logic                         merge_hit;
     logic                         second_hit;
@@ -295,10 +324,11 @@ module ak_tracker_coherence
     logic                         route_second_now;
     logic                         second_land_now;
     logic                         route_stale_now;
+    logic                         route_kept_now;
+    logic                         second_route_own;
     logic                         route_poison_now;
     logic                         route_writer_stale;
     logic                         route_writer_hit;
-    logic                         route_live_now;
     logic                         route_writer_live;
     logic                         merge_done_hit;
     logic                         issue_hit;
@@ -342,19 +372,34 @@ module ak_tracker_coherence
         end
       end
 
-      refused_now = 1'b0;
+      refused_now      = 1'b0;
+      locked_now       = 1'b0;
+      result_merge_now = 1'b0;
       for (int port = 0; port < FilterResultPorts; port++) begin
-        refused_now = refused_now || (result_retry[port] && result[port].entry == EntryWidth'(entry));
+        if (result[port].entry == EntryWidth'(entry)) begin
+          refused_now = refused_now || result_retry[port];
+          locked_now  = locked_now ||
+              (result_retry[port] && result[port].status inside {PassLocked, PassSetErr});
+          result_merge_now = result_merge_now || (result_done[port] && result_merge[port]);
+        end
       end
 
-      reject_now       = 1'b0;
-      verdict_now      = 1'b0;
-      doubt_poison_now = 1'b0;
+      reject_now        = 1'b0;
+      verdict_now       = 1'b0;
+      doubt_poison_now  = 1'b0;
+      first_kept_now    = 1'b0;
+      first_drop_now    = 1'b0;
+      second_kept_now   = 1'b0;
+      second_judged_now = 1'b0;
       for (int port = 0; port < FilterResultPorts; port++) begin
         if (verdict_entry_q[port] == EntryWidth'(entry)) begin
-          reject_now       = reject_now || reject_staged_q[port];
-          verdict_now      = verdict_now || verdict_staged_q[port];
-          doubt_poison_now = doubt_poison_now || doubt_staged_q[port];
+          reject_now        = reject_now || reject_staged_q[port];
+          verdict_now       = verdict_now || verdict_staged_q[port];
+          doubt_poison_now  = doubt_poison_now || doubt_staged_q[port];
+          first_kept_now    = first_kept_now || first_kept_staged_q[port];
+          first_drop_now    = first_drop_now || first_drop_staged_q[port];
+          second_kept_now   = second_kept_now || second_kept_staged_q[port];
+          second_judged_now = second_judged_now || second_judged_staged_q[port];
         end
       end
 
@@ -391,10 +436,11 @@ module ak_tracker_coherence
       route_land_now     = 1'b0;
       route_second_now   = 1'b0;
       route_stale_now    = 1'b0;
+      route_kept_now     = 1'b0;
+      second_route_own = 1'b0;
       route_poison_now   = 1'b0;
       route_writer_stale = 1'b0;
       route_writer_hit   = 1'b0;
-      route_live_now     = 1'b0;
       route_writer_live  = 1'b0;
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (route_staged_q[lane] && route_merge_q[lane] &&
@@ -403,8 +449,13 @@ module ak_tracker_coherence
           route_land_now   = route_land_q[lane];
           route_second_now = route_second_q[lane];
           route_stale_now  = route_stale_q[lane];
-          route_live_now   = route_live_q[lane];
+          route_kept_now   = route_kept_q[lane];
           route_poison_now = route_poison_q[lane];
+        end
+        // A second place that does not land routes to its own slot.
+        if (route_staged_q[lane] && route_second_q[lane] && !route_merge_q[lane] &&
+            route_target_q[lane] == EntryWidth'(entry)) begin
+          second_route_own = 1'b1;
         end
         if (route_staged_q[lane] && route_writer_q[lane] == EntryWidth'(entry)) begin
           route_writer_hit   = 1'b1;
@@ -426,8 +477,8 @@ module ak_tracker_coherence
       // The read of a pass waits while a merged writeback still writes the
       // slot. The entry's own flags decide it, so no select over every entry
       // feeds this write.
-      hold_read_now = read_needed[entry] && (merge_wait_q[entry] || merge_hit || second_hit) &&
-          !merge_done_hit;
+      hold_read_now = read_needed[entry] &&
+          (merge_wait_q[entry] || merge_hit || second_hit || result_merge_now) && !merge_done_hit;
 
       merge_fills = '0;
       for (int lane = 0; lane < NumLanes; lane++) begin
@@ -461,6 +512,16 @@ module ak_tracker_coherence
     assign line_poison[entry] = doubt_poison_now || (!reject_kept &&
         ((route_target_hit && route_land_now) ? route_poison_now : line_poison_q[entry]));
     assign merge_rejected[entry] = merge_rejected_q[entry] || verdict_now || second_land_now;
+    assign merge_first_kept[entry] = merge_confirmed[entry] || first_kept_now ||
+        (route_target_hit && !route_second_now && route_kept_now);
+    assign merge_second_kept[entry] = merge_second_kept_q[entry] || second_kept_now ||
+        (second_land_now && route_kept_now);
+
+    // Judgements of the two places
+    assign first_judge[entry] = first_kept_now || first_drop_now ||
+        (route_target_hit && !route_second_now && (route_kept_now || route_stale_now));
+    assign second_judge[entry] = second_judged_now || second_route_own ||
+        (route_target_hit && route_second_now && route_kept_now);
     assign dropped[entry] = route_writer_hit ? route_writer_stale : dropped_q[entry];
     assign check_live[entry] = route_writer_hit ? route_writer_live : check_live_q[entry];
 
@@ -507,6 +568,8 @@ module ak_tracker_coherence
         merge_routed[entry]        <= 1'b0;
         merge_bad[entry]           <= 1'b0;
         merge_confirmed[entry]     <= 1'b0;
+        merge_second_kept_q[entry] <= 1'b0;
+        set_refused_q[entry]       <= 1'b0;
         merge_rejected_q[entry]    <= 1'b0;
         merged[entry]              <= 1'b0;
         dirty_q[entry]             <= 1'b0;
@@ -532,6 +595,8 @@ module ak_tracker_coherence
         merge_routed[entry]        <= 1'b0;
         merge_bad[entry]           <= 1'b0;
         merge_confirmed[entry]     <= 1'b0;
+        merge_second_kept_q[entry] <= 1'b0;
+        set_refused_q[entry]       <= 1'b0;
         merge_rejected_q[entry]    <= 1'b0;
         merged[entry]              <= 1'b0;
         dirty_q[entry]             <= 1'b0;
@@ -556,7 +621,19 @@ module ak_tracker_coherence
         if (route_target_hit && !route_second_now) begin
           merge_routed[entry]    <= 1'b1;
           merge_bad[entry]       <= route_stale_now;
-          merge_confirmed[entry] <= route_live_now;
+          merge_confirmed[entry] <= route_kept_now;
+        end
+        if (first_kept_now) begin
+          merge_confirmed[entry] <= 1'b1;
+        end
+        if (first_drop_now) begin
+          merge_bad[entry] <= 1'b1;
+        end
+        if (second_judged_now) begin
+          merge_second_early[entry] <= 1'b0;
+        end
+        if (second_kept_now) begin
+          merge_second_kept_q[entry] <= 1'b1;
         end
         if (route_target_hit && route_land_now) begin
           dirty_q[entry] <= 1'b1;
@@ -564,7 +641,8 @@ module ak_tracker_coherence
         if (second_land_now) begin
           merge_second_landed[entry] <= 1'b1;
           merge_rejected_q[entry]    <= 1'b1;
-          merge_second_early[entry]  <= !route_live_now && !passed[entry];
+          merge_second_early[entry]  <= !route_kept_now;
+          merge_second_kept_q[entry] <= route_kept_now;
         end
         if (route_writer_hit) begin
           dropped_q[entry]    <= route_writer_stale;
@@ -593,6 +671,9 @@ module ak_tracker_coherence
         end
         if (refused_now) begin
           pass_refused[entry] <= 1'b1;
+        end
+        if (locked_now) begin
+          set_refused_q[entry] <= 1'b1;
         end
 
         if (done_hit) begin

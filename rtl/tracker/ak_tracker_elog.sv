@@ -21,8 +21,8 @@ module ak_tracker_elog
     // STALE WRITEBACKS
     input logic [NumLanes-1:0]                          stale_route_valid,
     input logic [NumLanes-1:0][EntryWidth-1:0]          stale_route_entry,
-    input logic [FilterResultPorts-1:0]                 stale_pass_valid,
-    input logic [FilterResultPorts-1:0][EntryWidth-1:0] stale_pass_entry,
+    input logic [2*FilterResultPorts-1:0]                 stale_pass_valid,  // both places of each result
+    input logic [2*FilterResultPorts-1:0][EntryWidth-1:0] stale_pass_entry,
     input logic [NumLanes-1:0]                          stale_answer_valid,
     input logic [NumLanes-1:0][EntryWidth-1:0]          stale_answer_entry,
 
@@ -39,7 +39,7 @@ module ak_tracker_elog
 
   localparam int unsigned IndexWidth = $clog2(TRACKERS);
   localparam int unsigned EventWidth = 16;
-  localparam int unsigned NumStaleSources = 2 * NumLanes + FilterResultPorts;
+  localparam int unsigned NumStaleSources = 2 * NumLanes + 2 * FilterResultPorts;
   localparam int unsigned NumSources = 2 * NumMemChannels + NumStaleSources;
 
   // ERROR LOG

@@ -14,6 +14,7 @@ module ak_tracker_merge_stage
     // PASS RESULTS
     input logic           [FilterResultPorts-1:0] result_done,  // PassDone or PassLockedWb
     input logic           [FilterResultPorts-1:0] result_stale, // own WR_EVICT not exclusive
+    input logic           [FilterResultPorts-1:0] result_retry, // back to its pass queue
     input filter_result_t [FilterResultPorts-1:0] result,
 
     // WRITEBACK MERGES
@@ -29,6 +30,7 @@ module ak_tracker_merge_stage
     input logic [NumLanes-1:0]                 route_second,
     input logic [NumLanes-1:0]                 route_land,
     input logic [NumLanes-1:0]                 route_stale,
+    input logic [NumLanes-1:0]                 route_kept,
     input logic [NumLanes-1:0]                 route_live,    // a snoop of the writer was live
     input logic [NumLanes-1:0]                 route_poison,
 
@@ -36,7 +38,6 @@ module ak_tracker_merge_stage
     input logic [NumLanes-1:0][EntryWidth-1:0] fill_entry,
 
     // ENTRY FLAGS
-    input logic [TRACKERS-1:0]                           passed,
     input logic [TRACKERS-1:0]                           merge_taken_q,
     input logic [TRACKERS-1:0][HostWidth-1:0]            merge_host,
     input logic [TRACKERS-1:0][EntryWidth-1:0]           merged_writer,
@@ -46,6 +47,8 @@ module ak_tracker_merge_stage
     input logic [TRACKERS-1:0]                           merge_routed,
     input logic [TRACKERS-1:0]                           merge_bad,
     input logic [TRACKERS-1:0]                           merge_confirmed,
+    input logic [TRACKERS-1:0]                           merge_second_kept,
+    input logic [TRACKERS-1:0]                           merge_set_refused,
     input logic [TRACKERS-1:0]                           check_live_q,
     input logic [TRACKERS-1:0][1:0]                      merge_pending,
     input logic [TRACKERS-1:0]                           merged,
@@ -67,12 +70,17 @@ module ak_tracker_merge_stage
     output logic [NumLanes-1:0]                 route_second_q,
     output logic [NumLanes-1:0]                 route_land_q,
     output logic [NumLanes-1:0]                 route_stale_q,
+    output logic [NumLanes-1:0]                 route_kept_q,
     output logic [NumLanes-1:0]                 route_live_q,
     output logic [NumLanes-1:0]                 route_poison_q,
 
     output logic [FilterResultPorts-1:0]                 reject_staged_q,
     output logic [FilterResultPorts-1:0]                 verdict_staged_q,
     output logic [FilterResultPorts-1:0]                 doubt_staged_q,
+    output logic [FilterResultPorts-1:0]                 first_kept_staged_q,
+    output logic [FilterResultPorts-1:0]                 first_drop_staged_q,
+    output logic [FilterResultPorts-1:0]                 second_kept_staged_q,
+    output logic [FilterResultPorts-1:0]                 second_judged_staged_q,
     output logic [FilterResultPorts-1:0][EntryWidth-1:0] verdict_entry_q,
 
     output logic [NumLanes-1:0]                 fill_merged_q,
@@ -80,17 +88,21 @@ module ak_tracker_merge_stage
 
     // PER-PORT ANSWERS
     output logic [FilterResultPorts-1:0]                 result_reject,  // routed merge dropped now
-    output logic [FilterResultPorts-1:0]                 result_verdict, // merge not yet routed fails
     output logic [FilterResultPorts-1:0]                 result_own_stale,
-    output logic [FilterResultPorts-1:0]                 stale_log_valid,
-    output logic [FilterResultPorts-1:0][EntryWidth-1:0] stale_log_entry,
+    output logic [2*FilterResultPorts-1:0]                 stale_log_valid,  // first, then second places
+    output logic [2*FilterResultPorts-1:0][EntryWidth-1:0] stale_log_entry,
     output logic [NumMergePorts-1:0]                     merge_done_valid,
     output logic [NumMergePorts-1:0][EntryWidth-1:0]     merge_done_entry
 );
 
   localparam int unsigned IndexWidth = $clog2(TRACKERS);
 
-  logic [FilterResultPorts-1:0]        result_doubt;  // the early second place was not snooped
+  logic [FilterResultPorts-1:0]        result_verdict;  // a merge not yet routed fails
+  logic [FilterResultPorts-1:0]        result_poison;  // kept data may have been overwritten
+  logic [FilterResultPorts-1:0]        result_first_kept;
+  logic [FilterResultPorts-1:0]        result_first_drop;
+  logic [FilterResultPorts-1:0]        result_second_kept;
+  logic [FilterResultPorts-1:0]        result_second_judged;
   logic [NumLanes-1:0]                 fill_merged;
   logic [NumLanes-1:0][EntryWidth-1:0] fill_target;
   logic [NumLanes-1:0]                 fill_last;
@@ -98,15 +110,20 @@ module ak_tracker_merge_stage
   logic [NumLanes-1:0]                 merge_second_q;
 
   // STALE WRITEBACKS
-  // A writeback passes when its host held a live snoop for the line or set
-  // at its check, or else was the exclusive holder at the pass that decides.
-  // For a merge that is the target's pass, which also drops a merge into a
-  // locked-set pass because that pass reports no holder. A merge routed
-  // before that pass is dropped here, one not yet routed at its route.
-  // A second place that landed early, after a refusal, is judged here too.
-  // If its host gets no snoop it was stale, and when the first place's host
-  // is the exclusive holder that host's data may be lost, so the line is
-  // poisoned.
+  // A place that landed before the target's pass without being judged at its
+  // route is judged here, the first place by whether the pass finds its host
+  // the exclusive holder and the second by whether the pass snoops its host.
+  // A first place not yet routed fails at its route instead, unless the
+  // route judges it under set invalidation.
+  //
+  // The first refusal by a locked set judges the waiting places under set
+  // invalidation, because the retried pass finds the set empty. The first
+  // kept place stands. A second place that is waiting has landed after the
+  // first, so when both wait the second stands.
+  //
+  // A stale second place whose data landed over kept data of the first
+  // poisons the line, because that data may be lost. Otherwise a stale place
+  // leaves the slot to memory unless the other place's data is kept.
   always_comb begin
     for (int port = 0; port < FilterResultPorts; port++) begin
       logic [IndexWidth-1:0] target;
@@ -120,10 +137,15 @@ module ak_tracker_merge_stage
       logic                  confirmed;
       logic                  landed;
       logic                  early;
+      logic                  second_kept;
       logic                  live;
+      logic                  locked;
       logic                  exclusive;
-      logic                  failed;
+      logic                  snooped;
+      logic                  first_wait;
       logic                  first_stale;
+      logic                  first_held;
+      logic                  second_stale;
       target        = IndexWidth'(result[port].entry);
       taken         = merge_taken_q[target];
       host          = merge_host[target];
@@ -134,6 +156,7 @@ module ak_tracker_merge_stage
       confirmed     = merge_confirmed[target];
       landed        = merge_second_landed[target];
       early         = merge_second_early[target];
+      second_kept   = merge_second_kept[target];
       live          = check_live_q[target];
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (merge_staged_q[lane] && merge_target_q[lane] == result[port].entry) begin
@@ -150,26 +173,43 @@ module ak_tracker_merge_stage
           if (!route_second_q[lane]) begin
             routed    = 1'b1;
             bad       = route_stale_q[lane];
-            confirmed = route_live_q[lane];
+            confirmed = route_kept_q[lane];
           end else if (route_land_q[lane]) begin
-            landed = 1'b1;
-            early  = !route_live_q[lane] && !passed[target];
+            landed      = 1'b1;
+            early       = !route_kept_q[lane];
+            second_kept = route_kept_q[lane];
           end
         end
         if (route_staged_q[lane] && route_writer_q[lane] == result[port].entry) begin
           live = route_live_q[lane];
         end
       end
-      other = host ^ HostWidth'(1);
-      exclusive = result[port].status == PassDone && result[port].snoop_excl[host];
-      failed = result_done[port] && taken && !exclusive;
-      first_stale = failed && routed && !confirmed && !bad;
-      result_doubt[port] = result_done[port] && early &&
-          !(result[port].status == PassDone && result[port].snoop_hosts[other]);
-      stale_log_valid[port] = first_stale || result_doubt[port];
-      stale_log_entry[port] = first_stale ? writer : second_writer;
-      result_reject[port] = (first_stale && !landed) || (result_doubt[port] && !exclusive);
-      result_verdict[port] = failed && !routed;
+      other      = host ^ HostWidth'(1);
+      locked     = result_retry[port] && result[port].status inside {PassLocked, PassSetErr} &&
+          !merge_set_refused[target];
+      exclusive  = result[port].status == PassDone && result[port].snoop_excl[host];
+      snooped    = result[port].status == PassDone && result[port].snoop_hosts[other];
+      first_wait = taken && routed && !bad && !confirmed;
+
+      first_stale  = first_wait && ((result_done[port] && !exclusive) ||
+          (locked && (early || second_kept)));
+      second_stale = early && ((result_done[port] && !snooped) || (locked && confirmed));
+      first_held   = confirmed || (result_done[port] && first_wait && exclusive);
+
+      result_first_kept[port] = first_wait &&
+          ((result_done[port] && exclusive) || (locked && !early && !second_kept));
+      result_first_drop[port]    = first_stale;
+      result_second_judged[port] = early && (result_done[port] || locked);
+      result_second_kept[port]   = result_second_judged[port] && !second_stale;
+
+      stale_log_valid[port]                   = first_stale;
+      stale_log_entry[port]                   = writer;
+      stale_log_valid[FilterResultPorts+port] = second_stale;
+      stale_log_entry[FilterResultPorts+port] = second_writer;
+
+      result_poison[port] = second_stale && first_held;
+      result_reject[port] = (first_stale && !landed) || (second_stale && !first_held);
+      result_verdict[port] = result_done[port] && taken && !exclusive && !routed;
       result_own_stale[port] = result_stale[port] && !live;
     end
   end
@@ -223,13 +263,21 @@ module ak_tracker_merge_stage
   // registered before the per-entry writes too, and forwarded like a route.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reject_staged_q  <= '0;
-      verdict_staged_q <= '0;
-      doubt_staged_q   <= '0;
+      reject_staged_q        <= '0;
+      verdict_staged_q       <= '0;
+      doubt_staged_q         <= '0;
+      first_kept_staged_q    <= '0;
+      first_drop_staged_q    <= '0;
+      second_kept_staged_q   <= '0;
+      second_judged_staged_q <= '0;
     end else begin
-      reject_staged_q  <= result_reject;
-      verdict_staged_q <= result_verdict;
-      doubt_staged_q   <= result_doubt & ~result_reject;
+      reject_staged_q        <= result_reject;
+      verdict_staged_q       <= result_verdict;
+      doubt_staged_q         <= result_poison;
+      first_kept_staged_q    <= result_first_kept;
+      first_drop_staged_q    <= result_first_drop;
+      second_kept_staged_q   <= result_second_kept;
+      second_judged_staged_q <= result_second_judged;
     end
   end
 
@@ -258,6 +306,7 @@ module ak_tracker_merge_stage
     route_second_q <= route_second;
     route_land_q   <= route_land;
     route_stale_q  <= route_stale;
+    route_kept_q   <= route_kept;
     route_live_q   <= route_live;
     route_poison_q <= route_poison;
   end

@@ -62,8 +62,8 @@ module ak_tracker_output
     // ERROR LOG AND EVENTS
     input logic [         NumLanes-1:0]                 stale_route_valid,
     input logic [         NumLanes-1:0][EntryWidth-1:0] stale_route_entry,
-    input logic [FilterResultPorts-1:0]                 stale_pass_valid,
-    input logic [FilterResultPorts-1:0][EntryWidth-1:0] stale_pass_entry,
+    input logic [2*FilterResultPorts-1:0]                 stale_pass_valid,
+    input logic [2*FilterResultPorts-1:0][EntryWidth-1:0] stale_pass_entry,
 
     ak_elog_if.src elog,
 

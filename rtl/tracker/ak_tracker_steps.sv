@@ -13,6 +13,7 @@ module ak_tracker_steps
     input logic           [FilterResultPorts-1:0] result_retry,
     input logic           [FilterResultPorts-1:0] result_reject,
     input logic           [FilterResultPorts-1:0] result_stale,
+    input logic           [FilterResultPorts-1:0] result_merge,  // a writeback merges into it now
     input logic           [FilterResultPorts-1:0] snoop_bypass,
 
     input logic        done_valid,
@@ -160,13 +161,13 @@ module ak_tracker_steps
       filled  = !needs_fill(req.op) || entry_fill_done[IndexWidth'(entry)] || fill_now(entry);
       push_entry_d[PortResult+port] = entry;
       read_hold[port] = result_done[port] && needs_read(req.op, req.poison) &&
-          entry_merge_wait[IndexWidth'(entry)] && !merge_now(entry);
+          ((entry_merge_wait[IndexWidth'(entry)] && !merge_now(entry)) || result_merge[port]);
       if (needs_read(req.op, req.poison)) begin
         push_valid_d[PortResult+port] = result_done[port] && !read_hold[port];
         push_queue_d[PortResult+port] = read_queue(req.line);
       end else begin
         push_valid_d[PortResult+port] = result_done[port] && !snooped && filled &&
-            (!entry_merge_wait[IndexWidth'(entry)] || merge_now(entry));
+            (!entry_merge_wait[IndexWidth'(entry)] || merge_now(entry)) && !result_merge[port];
         push_queue_d[PortResult+port] = step_queue(
             req,
             entry_dirty[IndexWidth'(entry)] && !result_reject[port],

@@ -30,7 +30,6 @@ module ak_tracker_writeback
 
     input logic           [FilterResultPorts-1:0] result_valid,
     input filter_result_t [FilterResultPorts-1:0] result,
-    input logic           [FilterResultPorts-1:0] result_verdict,  // merge fails its pass now
 
     output logic [NumLanes-1:0]                 transparent,
     output logic [NumLanes-1:0]                 solo_valid,
@@ -39,9 +38,13 @@ module ak_tracker_writeback
     output logic [NumLanes-1:0]                 merge_second,
     output logic [NumLanes-1:0][EntryWidth-1:0] merge_target,
     output logic [NumLanes-1:0][EntryWidth-1:0] merge_writer,
+    output logic [FilterResultPorts-1:0]        result_merge,  // the port's target merges now
 
     // ROUTE STAGE
     input logic [TRACKERS-1:0]                merge_rejected,
+    input logic [TRACKERS-1:0]                merge_first_kept,
+    input logic [TRACKERS-1:0]                merge_second_kept,
+    input logic [TRACKERS-1:0]                merge_set_refused,  // refused by a locked set
     input logic [TRACKERS-1:0]                entry_passed,
     input logic [TRACKERS-1:0]                entry_refused,
     input logic [TRACKERS-1:0][NumHosts-1:0]  entry_snoop_hosts,
@@ -53,6 +56,7 @@ module ak_tracker_writeback
     output logic [     NumHosts-1:0] wb_check_host,
     output logic [LineAddrWidth-1:0] wb_check_line,
     input  logic                     wb_check_live,
+    input  logic                     wb_check_line_live,
     input  logic                     wb_check_quarantined,
 
     output logic [NumLanes-1:0]                 route_valid,
@@ -63,6 +67,7 @@ module ak_tracker_writeback
     output logic [NumLanes-1:0]                 route_second,
     output logic [NumLanes-1:0]                 route_land,
     output logic [NumLanes-1:0]                 route_stale,
+    output logic [NumLanes-1:0]                 route_kept,    // judged and kept at the route
     output logic [NumLanes-1:0]                 route_live,
     output logic [NumLanes-1:0]                 route_poison
 );
@@ -109,6 +114,7 @@ module ak_tracker_writeback
     logic                  transparent;
     logic [EntryWidth-1:0] target;
     logic                  target_write;
+    logic [FilterResultPorts-1:0] at_result;  // the target's pass is on this port now
   } decision_t;
 
   // Full-line writes keep their own data, so a writeback merged into one lands nothing.
@@ -127,20 +133,24 @@ module ak_tracker_writeback
   // Pass results of this cycle by entry. The filter drives them from flops,
   // so a candidate's result is found by a reduction beside its own rather
   // than by a compare after the target's encode.
-  logic [TRACKERS-1:0]               result_at;
-  logic [NumLanes-1:0][TRACKERS-1:0] result_keeps_at;
+  logic [FilterResultPorts-1:0][TRACKERS-1:0] result_at;
+  logic [NumLanes-1:0][TRACKERS-1:0]          result_keeps_at;
+  logic [NumLanes-1:0][TRACKERS-1:0]          result_snoops_at;
 
   always_comb begin
-    result_at       = '0;
-    result_keeps_at = '0;
+    result_at        = '0;
+    result_keeps_at  = '0;
+    result_snoops_at = '0;
     for (int port = 0; port < FilterResultPorts; port++) begin
       for (int entry = 0; entry < TRACKERS; entry++) begin
         if (result_valid[port] && result[port].entry == EntryWidth'(entry) &&
             result[port].status inside {PassDone, PassLockedWb}) begin
-          result_at[entry] = 1'b1;
+          result_at[port][entry] = 1'b1;
           for (int lane = 0; lane < NumLanes; lane++) begin
             result_keeps_at[lane][entry] =
                 result[port].status == PassDone && result[port].snoop_excl[lane];
+            result_snoops_at[lane][entry] =
+                result[port].status == PassDone && result[port].snoop_hosts[lane];
           end
         end
       end
@@ -167,6 +177,8 @@ module ak_tracker_writeback
     logic                  spare_write;
     logic                  result_now;
     logic                  result_keeps;
+    logic                  result_snoops;
+    logic [FilterResultPorts-1:0] result_port;
     candidates = member & open & ~entry_probe;
     active = candidates != '0;
     target = '0;
@@ -206,30 +218,40 @@ module ak_tracker_writeback
       end
     end
 
-    // A pass of the target decided in this cycle keeps the merge only if
-    // the writer's host was the exclusive holder.
-    result_now   = 1'b0;
-    result_keeps = 1'b0;
+    // A pass of the target decided in this cycle takes a first place only if
+    // the writer's host was the exclusive holder, and a second place only if
+    // it snoops the writer's host. Either way the target then waits for a
+    // snoop answer that comes after the writer's data.
+    result_now    = 1'b0;
+    result_keeps  = 1'b0;
+    result_snoops = 1'b0;
+    result_port   = '0;
     for (int port = 0; port < FilterResultPorts; port++) begin
       if (result_valid[port] && result[port].entry == spare_entry &&
           result[port].status inside {PassDone, PassLockedWb}) begin
-        result_now   = 1'b1;
-        result_keeps = result[port].status == PassDone && result[port].snoop_excl[lane];
+        result_now        = 1'b1;
+        result_keeps      = result[port].status == PassDone && result[port].snoop_excl[lane];
+        result_snoops     = result[port].status == PassDone && result[port].snoop_hosts[lane];
+        result_port[port] = 1'b1;
       end
     end
     if (active) begin
-      result_now   = (candidates & result_at) != '0;
-      result_keeps = (candidates & result_keeps_at[lane]) != '0;
+      for (int port = 0; port < FilterResultPorts; port++) begin
+        result_port[port] = (candidates & result_at[port]) != '0;
+      end
+      result_now    = result_port != '0;
+      result_keeps  = (candidates & result_keeps_at[lane]) != '0;
+      result_snoops = (candidates & result_snoops_at[lane]) != '0;
     end
 
-    // A second place waits for the pass at its route, so it is never judged here.
     decision.merge = (lane < HOSTS) && stage_valid[lane] && stage_writeback_q[lane] && found &&
-        (second || !result_now || result_keeps);
+        (!result_now || (second ? result_snoops : result_keeps));
     decision.second = decision.merge && second;
     decision.transparent = decision.merge || ((lane < HOSTS) && stage_valid[lane] &&
         stage_evict_q[lane] && (member != '0 || pair_head || (lane > 0 && stage_pair)));
     decision.target = target;
     decision.target_write = target_write;
+    decision.at_result = decision.merge ? result_port : '0;
     return decision;
   endfunction
 
@@ -261,6 +283,7 @@ module ak_tracker_writeback
     merge_writer = stage_entry;
     solo_valid   = transparent;
     solo_entry   = stage_entry;
+    result_merge = second.at_result | first.at_result;
   end
 
   // ROUTE QUEUES
@@ -274,6 +297,8 @@ module ak_tracker_writeback
   logic   [NumLanes-1:0]                  checked_q;
   logic   [NumLanes-1:0]                  quarantined_q;
   logic   [NumLanes-1:0]                  live_q;
+  logic   [NumLanes-1:0]                  line_live_q;
+  logic   [NumLanes-1:0]                  locked_q;  // the target had met a locked set at the check
   logic   [NumLanes-1:0]                  check_request;
   logic   [NumLanes-1:0]                  check_grant;
   logic                                   check_turn_q;
@@ -345,39 +370,66 @@ module ak_tracker_writeback
   end
 
   // ROUTE
-  // A live snoop of the writer for the line or set passes the check by
-  // itself. Otherwise a merge stands only if the target's pass, when it has
-  // come, found the writer exclusive. A merge in the second place without a
-  // live snoop waits for the target's pass and stands only if that pass
-  // snoops the writer, whose answer then comes after this data. It waits no
-  // longer once the target's pass is refused, because the refusal may wait
-  // for a snoop answer of this host that is held behind this writeback. It
-  // then lands at once and is judged at the pass.
+  // A live INV of the line passes the check by itself. Otherwise a merge
+  // stands only if the target's pass, when it has come, found the writer
+  // exclusive. A merge in the second place without a live snoop waits for
+  // the target's pass and stands only if that pass snoops the writer, whose
+  // answer then comes after this data. It waits no longer once the target's
+  // pass is refused, because the refusal may wait for a snoop answer of this
+  // host that is held behind this writeback. It then lands at once and is
+  // judged at the next pass or locked-set refusal.
+  //
+  // A writer with a live INV_SET, or one checked before the target's pass
+  // first met a locked set, is judged under set invalidation. The set has
+  // lost its record, so the first place of the two to be kept stands. A
+  // writer checked after that refusal without a live INV_SET has already
+  // answered it, or the INV_SET is still to be sent, and the pass judges it.
+  //
+  // A route waits out a pass result of its target, so that it is judged
+  // either before the pass or after it. Lane 1 waits while lane 0 routes to
+  // the same target, so the two places are never judged in one cycle.
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       logic                  quarantined;
       logic                  live;
+      logic                  line_live;
+      logic                  locked;
       logic                  rejected;
+      logic                  set_judged;
+      logic                  other_kept;
+      logic                  judged;
       logic                  land;
       logic                  slot_free;
       logic                  decided;
+      logic                  result_hit;
       logic [EntryWidth-1:0] slot_owner;
       slot_owner  = head_route[lane].target;
       quarantined = check_grant[lane] ? wb_check_quarantined : quarantined_q[lane];
       live        = check_grant[lane] ? wb_check_live : live_q[lane];
-      rejected    = merge_rejected[IndexWidth'(slot_owner)];
-      for (int port = 0; port < FilterResultPorts; port++) begin
-        if (result_verdict[port] && result[port].entry == slot_owner) begin
-          rejected = 1'b1;
-        end
-      end
-      rejected = rejected && head_route[lane].merge && !live;
-      decided  = 1'b1;
+      line_live   = check_grant[lane] ? wb_check_line_live : line_live_q[lane];
+      locked      = check_grant[lane] ? merge_set_refused[IndexWidth'(slot_owner)] :
+          locked_q[lane];
+      other_kept  = head_route[lane].second ? merge_first_kept[IndexWidth'(slot_owner)] :
+          merge_second_kept[IndexWidth'(slot_owner)];
+      set_judged  = head_route[lane].merge && !line_live &&
+          (live || (merge_set_refused[IndexWidth'(slot_owner)] && !locked));
+      rejected    = merge_rejected[IndexWidth'(slot_owner)] && head_route[lane].merge && !live;
+      judged      = live || entry_passed[IndexWidth'(slot_owner)];
+      decided     = 1'b1;
       if (head_route[lane].second) begin
         rejected = !live && entry_passed[IndexWidth'(slot_owner)] &&
             !entry_snoop_hosts[IndexWidth'(slot_owner)][lane];
         decided  = live || entry_passed[IndexWidth'(slot_owner)] ||
             entry_refused[IndexWidth'(slot_owner)];
+      end
+      if (set_judged) begin
+        rejected = other_kept;
+        judged   = 1'b1;
+        decided  = 1'b1;
+      end
+      result_hit = 1'b0;
+      for (int port = 0; port < FilterResultPorts; port++) begin
+        result_hit = result_hit || (result_valid[port] && result[port].entry == slot_owner);
       end
       land = head_route[lane].merge && !head_route[lane].target_write && !quarantined && !rejected;
       slot_free = !read_inflight[IndexWidth'(slot_owner)];
@@ -388,8 +440,7 @@ module ak_tracker_writeback
       end
 
       head_pop[lane]     = head_valid[lane] && (checked_q[lane] || check_grant[lane]) &&
-          decided && (!land || slot_free);
-      route_valid[lane]  = head_pop[lane];
+          decided && (!land || slot_free) && !(head_route[lane].merge && result_hit);
       route_writer[lane] = head_route[lane].writer;
       route_target[lane] = slot_owner;
       route_slot[lane]   = land ? slot_owner : head_route[lane].writer;
@@ -397,9 +448,16 @@ module ak_tracker_writeback
       route_second[lane] = head_route[lane].second;
       route_land[lane]   = land;
       route_stale[lane]  = quarantined || rejected;
+      route_kept[lane]   = head_route[lane].merge && !quarantined && !rejected && judged;
       route_live[lane]   = live && !quarantined;
       route_poison[lane] = head_route[lane].poison;
     end
+
+    if (head_pop[0] && head_route[0].merge && head_route[1].merge &&
+        head_route[0].target == head_route[1].target) begin
+      head_pop[1] = 1'b0;
+    end
+    route_valid = head_pop;
   end
 
   always_ff @(posedge clk) begin
@@ -421,6 +479,8 @@ module ak_tracker_writeback
       if (check_grant[lane]) begin
         quarantined_q[lane] <= wb_check_quarantined;
         live_q[lane]        <= wb_check_live;
+        line_live_q[lane]   <= wb_check_line_live;
+        locked_q[lane]      <= merge_set_refused[IndexWidth'(head_route[lane].target)];
       end
     end
   end
