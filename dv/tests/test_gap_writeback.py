@@ -1,0 +1,422 @@
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from env import DcohEnv, traffic
+from env.accel_agent import ATOP_ADD, LINE_BYTES, AccelEnv
+from env.bias_watch import wait_answered
+from env.uvm_env import DcohBaseTest
+from model import spec
+from model.reference import Request
+from test_gap_coherence import (
+    ANSWER_LIMIT,
+    BUILD,
+    hold_line,
+    inject_filter_error,
+    settle,
+    take_filter_errors,
+    wait_for,
+)
+
+# Window lines, in the shared window in 2H, each in a filter set of its own
+LOCKED_AFTER_MERGE_INDEX = 0x7400
+BOTH_SET_INDEX = 0x7440
+ROGUE_SECOND_INDEX = 0x7480
+NOBODY_INDEX = 0x74C0
+SWEEP_INDEX = 0x7500
+
+HOST_DATA = 0x5151_0000_0000_0003
+ROGUE_DATA = 0xDEAD_0000_0000_0077
+OTHER_ROGUE_DATA = 0xBEEF_0000_0000_0066
+ATOMIC_OPERAND = 5
+
+BLOCK_INDEXES = (0x7010, 0x7011, 0x7012, 0x7013)
+PASS_WAIT_CYCLES = 64
+SWEEP_BEFORE = 18
+SWEEP_AFTER = 2
+
+
+# HELPERS
+def for_builds(*builds):
+    # Kept here rather than imported, because pyuvm adds the test to the
+    # module that calls the decorator.
+    def register(test):
+        return pyuvm.test()(test) if BUILD in builds else test
+
+    return register
+
+
+def address(env, host, index):
+    return env.host_address(host, index, shared=env.two_hosts)
+
+
+def send_target_atomic(env, index, line):
+    """Atomic ADD from lane 1: host 1's in 2H, the accelerator's in 1H."""
+    if env.has_accel:
+        return env.accel.atomic("load", line * LINE_BYTES, ATOMIC_OPERAND, op=ATOP_ADD, size=3)
+    request = traffic.atomic(env, 1, index, spec.AMO_ADD, 1, 0, ATOMIC_OPERAND, shared=True)
+    env.send(request)
+    return request
+
+
+async def wait_target(env, target):
+    if env.has_accel:
+        await env.accel.wait([target])
+    else:
+        await wait_answered(env, [target], ANSWER_LIMIT)
+
+
+def target_answered(env, target):
+    if env.has_accel:
+        return target.done
+    return target.response_cycle >= 0
+
+
+class PassBlocker:
+    """Locks four other filter sets with uncorrectable errors and holds one
+    host's answers to their INV_SET, so that every set lock entry is taken.
+    A further error in a line's set then refuses the line's pass without
+    locking the set. Flipping the bits back lets a later pass through
+    normally, and releasing the answers lets the set lock instead."""
+
+    def __init__(self, env):
+        self.env = env
+        self.agent = env.host[1] if env.two_hosts else env.host[0]
+        self.reads = []
+
+    async def lock_others(self):
+        env = self.env
+        mark = len(self.agent.snoops)
+        self.agent.hold_snoops()
+        lines = []
+        for index in BLOCK_INDEXES:
+            line = env.host[0].dpa_line(address(env, 0, index))
+            inject_filter_error(env, line)
+            lines.append(line)
+            request = traffic.read(env, 0, index, shared=env.two_hosts)
+            env.send(request)
+            self.reads.append(request)
+
+        def all_taken():
+            return all(took_set_snoop(self.agent, line, env.filter_sets, mark) for line in lines)
+
+        await wait_for(env, all_taken, ANSWER_LIMIT, f"h{self.agent.host}'s INV_SET of the four blocking sets")
+
+    def release(self):
+        self.agent.release_snoops()
+
+    async def close(self):
+        self.release()
+        await wait_answered(self.env, self.reads, ANSWER_LIMIT)
+        self.reads = []
+
+
+async def refuse_pass(env, line, target):
+    """An error in the line's set refuses the target's pass while every lock
+    entry is taken."""
+    inject_filter_error(env, line)
+    await ClockCycles(env.dut.clk, PASS_WAIT_CYCLES)
+    expect_waiting(env, target, "its set had an error")
+
+
+def rogue_writeback(env, host, index, line, data):
+    """A WR_EVICT of a line the host does not hold, as a host whose copy
+    timed out would send it."""
+    request = Request(host, "rwd", spec.OP_WR_EVICT, env.free_tag(host), address(env, host, index), data=data)
+    env.model.host_release(host, line, "writeback", data, request)
+    env.send(request)
+    return request
+
+
+async def writeback_merged(env, request, what):
+    """The writeback is answered and takes no tracker entry."""
+    await wait_answered(env, [request], ANSWER_LIMIT)
+    if request.commit_cycle >= 0:
+        env.error(f"{what} {request.describe()} took a tracker entry at cycle {request.commit_cycle}, "
+                  "so it did not merge into the waiting entry")
+
+
+def record_writebacks(agent):
+    """List every writeback the host agent sends from now on."""
+    sent = []
+    evict = agent.evict
+
+    def recording(line, force=False):
+        request = evict(line, force)
+        if request is not None:
+            sent.append(request)
+        return request
+
+    agent.evict = recording
+    return sent
+
+
+def expect_waiting(env, target, what):
+    if target_answered(env, target):
+        env.error(f"the target was answered before {what}, so it never waited for its pass")
+
+
+def expect_line(env, line, data, what):
+    got, poison = env.store.read(line)
+    if (got, poison) != (data, False):
+        env.error(f"line {line:#x} holds {got:#x} poison {int(poison)}, expected {what} ({data:#x})")
+
+
+def stale_entries(env, since):
+    return [entry for entry in env.scoreboard.seen_log[since:] if entry.klass == spec.ELOG_STALE_WRITEBACK]
+
+
+def took_set_snoop(agent, line, filter_sets, since=0):
+    return any(snoop.opcode == spec.SNP_INV_SET and snoop.covers(line, filter_sets)
+               for snoop in agent.snoops[since:])
+
+
+class WritebackTest(DcohBaseTest):
+    watchdog_cycles = 40_000
+    coherent = True
+    bench_class = AccelEnv if BUILD == "1h" else DcohEnv
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        await self.body(env)
+        await env.finish(type(self).__name__)
+
+    async def body(self, env):
+        raise NotImplementedError
+
+
+# FIRST PLACE, THEN A LOCKED SET
+@for_builds("1h", "2h")
+class test_merged_writeback_kept_through_set_invalidation(WritebackTest):
+    """Host 0 holds a line modified and writes it back while an atomic from
+    lane 1 waits for its filter pass, with no snoop of host 0's live for the
+    line. The pass is refused by an error in the line's set while every set
+    lock entry is taken, and once one is free the set is locked and
+    invalidated. The merged data is judged under the set invalidation, so it
+    is kept and the atomic adds to it."""
+
+    async def body(self, env):
+        holder = env.host[0]
+        index = LOCKED_AFTER_MERGE_INDEX
+        line = await hold_line(env, 0, address(env, 0, index), HOST_DATA)
+        await settle(env)
+
+        blocker = PassBlocker(env)
+        await blocker.lock_others()
+        target = send_target_atomic(env, index, line)
+        await refuse_pass(env, line, target)
+        await writeback_merged(env, holder.evict(line), "h0's")
+        expect_waiting(env, target, "h0's writeback merged")
+
+        # SET LOCKED AND INVALIDATED
+        mark = len(holder.snoops)
+        await blocker.close()
+        await wait_target(env, target)
+        await settle(env)
+        if not took_set_snoop(holder, line, env.filter_sets, mark):
+            env.error(f"h0 took no INV_SET of the set of line {line:#x}, so the set was never invalidated")
+
+        expect_line(env, line, HOST_DATA + ATOMIC_OPERAND, "h0's data plus the atomic's operand")
+        await env.drain_log()
+        if stale_entries(env, 0):
+            env.error("a writeback was logged stale")
+        await take_filter_errors(env, len(BLOCK_INDEXES) + 1)
+
+
+# BOTH HOSTS UNDER SET INVALIDATION
+@for_builds("2h")
+class test_owner_first_under_set_invalidation(WritebackTest):
+    """Host 0 holds a line modified and both hosts hold back their answers
+    to the INV_SET of its set, which an atomic from host 1 meets. Host 0's
+    writeback merges first and host 1, which does not hold the line, sends a
+    WR_EVICT of it second. The first kept writeback stands, so host 1's is
+    stale."""
+
+    async def body(self, env):
+        holder = env.host[0]
+        index = BOTH_SET_INDEX
+        line = await hold_line(env, 0, address(env, 0, index), HOST_DATA)
+        await settle(env)
+
+        # BOTH INV_SET LIVE
+        sent = record_writebacks(holder)
+        for agent in env.host:
+            agent.hold_snoops()
+        inject_filter_error(env, line)
+        target = send_target_atomic(env, index, line)
+
+        def both_taken():
+            return all(took_set_snoop(agent, line, env.filter_sets) for agent in env.host)
+
+        await wait_for(env, both_taken, ANSWER_LIMIT, "the INV_SET of both hosts")
+        if len(sent) != 1:
+            env.error(f"h0 sent {len(sent)} WR_EVICT for its INV_SET, expected one")
+            env.check()
+        await writeback_merged(env, sent[0], "h0's")
+        rogue = rogue_writeback(env, 1, index, line, ROGUE_DATA)
+        await writeback_merged(env, rogue, "h1's")
+        expect_waiting(env, target, "both writebacks merged")
+        for agent in env.host:
+            agent.release_snoops()
+        await wait_target(env, target)
+        await settle(env)
+
+        expect_line(env, line, HOST_DATA + ATOMIC_OPERAND, "h0's data plus the atomic's operand")
+        await take_filter_errors(env, 1)
+
+
+# OWNER FIRST, ROGUE SECOND, THEN A LOCKED SET
+@for_builds("2h")
+class test_rogue_second_place_before_locked_set(WritebackTest):
+    """Host 0, the exclusive holder, writes back while an atomic from host 1
+    waits for its pass with no snoop of the line live, and host 1's rogue
+    WR_EVICT of the line merges second. The set is then locked, so the pass
+    is refused by a locked set. Host 0's data stands and host 1's is logged
+    stale."""
+
+    async def body(self, env):
+        holder = env.host[0]
+        index = ROGUE_SECOND_INDEX
+        line = await hold_line(env, 0, address(env, 0, index), HOST_DATA)
+        await settle(env)
+
+        blocker = PassBlocker(env)
+        await blocker.lock_others()
+        target = send_target_atomic(env, index, line)
+        await refuse_pass(env, line, target)
+        await writeback_merged(env, holder.evict(line), "h0's")
+        rogue = rogue_writeback(env, 1, index, line, ROGUE_DATA)
+        await writeback_merged(env, rogue, "h1's")
+        expect_waiting(env, target, "both writebacks merged")
+
+        await blocker.close()
+        await wait_target(env, target)
+        await settle(env)
+
+        expect_line(env, line, HOST_DATA + ATOMIC_OPERAND, "h0's data plus the atomic's operand")
+        await env.drain_log()
+        sources = [entry.source for entry in stale_entries(env, 0)]
+        if sources != [1]:
+            env.error(f"stale writebacks logged from sources {sources}, expected [1]")
+        await take_filter_errors(env, len(BLOCK_INDEXES) + 1)
+
+
+# TWO STALE PLACES AT ONE PASS
+@for_builds("2h")
+class test_two_stale_places_at_one_pass(WritebackTest):
+    """Both hosts send a WR_EVICT of a line neither holds while a read from
+    host 1 waits for its pass, refused by an error in its set that the
+    testbench then clears. The pass finds neither host holding the line, so
+    both are stale and each is logged, and memory keeps its data."""
+
+    async def body(self, env):
+        index = NOBODY_INDEX
+        line = env.host[0].dpa_line(address(env, 0, index))
+        before = env.store.read(line)
+
+        blocker = PassBlocker(env)
+        await blocker.lock_others()
+        target = traffic.read(env, 1, index, shared=True)
+        env.send(target)
+        await refuse_pass(env, line, target)
+        await writeback_merged(env, rogue_writeback(env, 0, index, line, OTHER_ROGUE_DATA), "h0's")
+        await writeback_merged(env, rogue_writeback(env, 1, index, line, ROGUE_DATA), "h1's")
+        expect_waiting(env, target, "both writebacks merged")
+
+        # Flipping the bits back lets the next pass through clean
+        inject_filter_error(env, line)
+        blocker.release()
+        await wait_target(env, target)
+        await blocker.close()
+        await settle(env)
+
+        if env.store.read(line) != before:
+            data, poison = env.store.read(line)
+            env.error(f"line {line:#x} holds {data:#x} poison {int(poison)}, expected its old data "
+                      f"{before[0]:#x}")
+        await env.drain_log()
+        sources = sorted(entry.source for entry in stale_entries(env, 0))
+        if sources != [0, 1]:
+            env.error(f"stale writebacks logged from sources {sources}, expected [0, 1]")
+        await take_filter_errors(env, len(BLOCK_INDEXES))
+
+
+# SECOND PLACE AROUND THE PASS
+@for_builds("2h")
+class test_second_place_around_pass(WritebackTest):
+    """A rogue WR_EVICT from host 1 takes the first place of an atomic from
+    host 1 whose pass an error in its set refuses. The testbench clears the
+    error and lets the other sets go, and host 0, the exclusive holder,
+    writes back at a sweep of cycles around the atomic's next pass. In every
+    trial host 0's data stands and exactly one stale writeback, host 1's, is
+    logged."""
+
+    watchdog_cycles = 80_000
+
+    async def body(self, env):
+        self.env_ = env
+        # A trial with no writeback from host 0 times its INV from the clear
+        gap = (await self.trial(0, None))["inv"]
+        if gap is None:
+            env.error("the atomic sent h0 no INV, so the sweep cannot be placed")
+            return
+        rows = []
+        for number, offset in enumerate(range(gap - SWEEP_BEFORE, gap + SWEEP_AFTER), start=1):
+            rows.append(await self.trial(number, offset))
+        env.log.info("INV to h0 %d cycles after the clear", gap)
+        for row in rows:
+            env.log.info("offset %3d: WR_EVICT handshake %s, INV %s (cycles after the clear)",
+                         row["offset"], row["accept"], row["inv"])
+        written = [row for row in rows if row["accept"] is not None]
+        crossed = [row for row in written if row["inv"] is not None and row["inv"] <= row["accept"]]
+        quiet = [row for row in written if row["inv"] is None]
+        env.log.info("%d trials wrote back, %d of them after h0 took its INV, %d with no INV to h0; "
+                     "%d trials found the INV first and answered it dirty",
+                     len(written), len(crossed), len(quiet), len(rows) - len(written))
+        if len(written) == len(rows) or not written:
+            env.error("the sweep never crossed the INV to h0, so it missed the pass")
+
+    async def trial(self, number, offset):
+        env = self.env_
+        holder = env.host[0]
+        index = SWEEP_INDEX + number * 64
+        data = HOST_DATA + (number << 32)
+        line = await hold_line(env, 0, address(env, 0, index), data)
+        await settle(env)
+        log_mark = len(env.scoreboard.seen_log)
+
+        blocker = PassBlocker(env)
+        await blocker.lock_others()
+        target = send_target_atomic(env, index, line)
+        await refuse_pass(env, line, target)
+        await writeback_merged(env, rogue_writeback(env, 1, index, line, ROGUE_DATA), "h1's")
+        expect_waiting(env, target, "h1's writeback merged")
+
+        # CLEAR AND HOST 0'S WRITEBACK
+        snoop_mark = len(holder.snoops)
+        writeback = None
+        if offset is not None and offset < 0:
+            writeback = holder.evict(line)
+            await ClockCycles(env.dut.clk, -offset)
+        inject_filter_error(env, line)
+        blocker.release()
+        clear_cycle = env.cycle
+        if offset is not None and offset >= 0:
+            while env.cycle < clear_cycle + offset:
+                await RisingEdge(env.dut.clk)
+            writeback = holder.evict(line)
+        await wait_target(env, target)
+        await blocker.close()
+        await settle(env)
+
+        expect_line(env, line, data + ATOMIC_OPERAND, f"h0's data plus the atomic's operand (trial {number})")
+        await env.drain_log()
+        sources = [entry.source for entry in stale_entries(env, log_mark)]
+        if sources != [1]:
+            env.error(f"trial {number}: stale writebacks logged from sources {sources}, expected [1]")
+        await take_filter_errors(env, len(BLOCK_INDEXES))
+        invs = [snoop.cycle for snoop in holder.snoops[snoop_mark:] if snoop.line == line]
+        return {
+            "offset": offset,
+            "accept": None if writeback is None else writeback.accept_cycle - clear_cycle,
+            "inv": invs[0] - clear_cycle if invs else None,
+        }
