@@ -23,6 +23,7 @@ BOTH_SET_INDEX = 0x7440
 ROGUE_SECOND_INDEX = 0x7480
 NOBODY_INDEX = 0x74C0
 SWEEP_INDEX = 0x7500
+RACE_INDEX = 0x7D00
 
 HOST_DATA = 0x5151_0000_0000_0003
 ROGUE_DATA = 0xDEAD_0000_0000_0077
@@ -33,6 +34,7 @@ BLOCK_INDEXES = (0x7010, 0x7011, 0x7012, 0x7013)
 PASS_WAIT_CYCLES = 64
 SWEEP_BEFORE = 18
 SWEEP_AFTER = 2
+RACE_DELAYS = range(-3, 5)
 
 
 # HELPERS
@@ -184,15 +186,15 @@ class WritebackTest(DcohBaseTest):
         raise NotImplementedError
 
 
-# FIRST PLACE, THEN A LOCKED SET
+# OWNER AFTER A SET ERROR REFUSAL
 @for_builds("1h", "2h")
-class test_merged_writeback_kept_through_set_invalidation(WritebackTest):
+class test_owner_writeback_after_set_error_refusal(WritebackTest):
     """Host 0 holds a line modified and writes it back while an atomic from
-    lane 1 waits for its filter pass, with no snoop of host 0's live for the
-    line. The pass is refused by an error in the line's set while every set
-    lock entry is taken, and once one is free the set is locked and
-    invalidated. The merged data is judged under the set invalidation, so it
-    is kept and the atomic adds to it."""
+    lane 1 waits for its filter pass, with no snoop of the line live. The
+    pass was refused by an error in the line's set while every set lock
+    entry was taken, and once one is free the set is locked and
+    invalidated. Host 0 owned the line, so its data must stand and the
+    atomic adds to it."""
 
     async def body(self, env):
         holder = env.host[0]
@@ -220,6 +222,71 @@ class test_merged_writeback_kept_through_set_invalidation(WritebackTest):
         if stale_entries(env, 0):
             env.error("a writeback was logged stale")
         await take_filter_errors(env, len(BLOCK_INDEXES) + 1)
+
+
+# FIRST PLACE AHEAD OF THE FIRST REFUSAL
+@for_builds("1h", "2h")
+class test_merged_writeback_kept_through_set_invalidation(WritebackTest):
+    """Host 0 holds a line modified whose set has an uncorrectable error that
+    no pass has met yet. An atomic from lane 1 and host 0's writeback are
+    sent a sweep of cycles apart, so that in some trials the writeback merges
+    while the atomic waits for its first pass, with no snoop of host 0 live.
+    That pass is refused by the locked set and the set invalidated. Host 0's
+    data is kept in every trial, whether it merged or took an entry, and the
+    atomic adds to it."""
+
+    async def body(self, env):
+        rows = []
+        for number, delay in enumerate(RACE_DELAYS):
+            rows.append(await self.trial(env, number, delay))
+        for delay, merged, accept, set_snoop in rows:
+            env.log.info("delay %2d: writeback %s, handshake %s and INV_SET to h0 %s cycles after the atomic's send",
+                         delay, "merged" if merged else "took an entry", accept, set_snoop)
+        if not any(merged for _, merged, accept, set_snoop in rows
+                   if set_snoop is None or accept is None or accept < set_snoop):
+            env.error("no trial merged the writeback ahead of the INV_SET, so none reached the case")
+        await take_filter_errors(env, len(RACE_DELAYS))
+
+    async def trial(self, env, number, delay):
+        holder = env.host[0]
+        index = RACE_INDEX + number * 64
+        data = HOST_DATA + (number << 32)
+        line = await hold_line(env, 0, address(env, 0, index), data)
+        await settle(env)
+        log_mark = len(env.scoreboard.seen_log)
+        snoop_mark = len(holder.snoops)
+        sent = record_writebacks(holder)
+
+        inject_filter_error(env, line)
+        start = env.cycle
+        if delay < 0:
+            holder.evict(line)
+            await ClockCycles(env.dut.clk, -delay)
+        target = send_target_atomic(env, index, line)
+        if delay >= 0:
+            await ClockCycles(env.dut.clk, delay)
+            holder.evict(line)
+        await wait_target(env, target)
+        await settle(env)
+        del holder.evict
+
+        if len(sent) != 1:
+            env.error(f"trial {number}: h0 sent {len(sent)} writebacks of line {line:#x}, expected one")
+            env.check()
+        expect_line(env, line, data + ATOMIC_OPERAND, f"h0's data plus the atomic's operand (trial {number})")
+        await env.drain_log()
+        if stale_entries(env, log_mark):
+            env.error(f"trial {number}: h0's writeback was logged stale")
+        set_snoops = [snoop.cycle for snoop in holder.snoops[snoop_mark:]
+                      if snoop.opcode == spec.SNP_INV_SET and snoop.covers(line, env.filter_sets)]
+        if not set_snoops:
+            env.error(f"trial {number}: h0 took no INV_SET of the set of line {line:#x}")
+        return (
+            delay,
+            sent[0].commit_cycle < 0,
+            sent[0].accept_cycle - start,
+            set_snoops[0] - start if set_snoops else None,
+        )
 
 
 # BOTH HOSTS UNDER SET INVALIDATION
@@ -264,13 +331,14 @@ class test_owner_first_under_set_invalidation(WritebackTest):
         await take_filter_errors(env, 1)
 
 
-# OWNER FIRST, ROGUE SECOND, THEN A LOCKED SET
+# OWNER FIRST, ROGUE SECOND, AFTER A SET ERROR REFUSAL
 @for_builds("2h")
-class test_rogue_second_place_before_locked_set(WritebackTest):
+class test_rogue_second_after_set_error_refusal(WritebackTest):
     """Host 0, the exclusive holder, writes back while an atomic from host 1
     waits for its pass with no snoop of the line live, and host 1's rogue
-    WR_EVICT of the line merges second. The set is then locked, so the pass
-    is refused by a locked set. Host 0's data stands and host 1's is logged
+    WR_EVICT of the line merges second. The pass was refused by an error in
+    the line's set while every lock entry was taken, and the set is then
+    locked and invalidated. Host 0's data stands and host 1's is logged
     stale."""
 
     async def body(self, env):
