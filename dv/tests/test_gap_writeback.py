@@ -18,7 +18,7 @@ from test_gap_coherence import (
 )
 
 # Window lines, in the shared window in 2H, each in a filter set of its own
-LOCKED_AFTER_MERGE_INDEX = 0x7400
+OWNER_INDEX = 0x7400
 BOTH_SET_INDEX = 0x7440
 ROGUE_SECOND_INDEX = 0x7480
 NOBODY_INDEX = 0x74C0
@@ -198,7 +198,7 @@ class test_owner_writeback_after_set_error_refusal(WritebackTest):
 
     async def body(self, env):
         holder = env.host[0]
-        index = LOCKED_AFTER_MERGE_INDEX
+        index = OWNER_INDEX
         line = await hold_line(env, 0, address(env, 0, index), HOST_DATA)
         await settle(env)
 
