@@ -326,21 +326,26 @@ the engine's. The route names the target's slot when the data lands and the
 writeback's own slot otherwise. The target waits for the writeback's fill
 before it uses its slot, and a target that has passed holds its memory read
 until then. The check answers whether h has a live ``INV`` of the line, a
-live ``INV`` or ``INV_SET`` at all, and a quarantined tag for the line or its
-set.
+live ``INV`` or ``INV_SET`` at all, a quarantined tag for the line or its
+set, and whether h has answered the ``INV_SET`` of the line's locked set. For
+the last answer the engine keeps the set, hosts and open answers of each set
+invalidation context after it is done, and the filter marks the contexts
+whose set is still locked (lock entry waiting or clearing).
 
 Each merge place is judged once, at its route, at the target's pass or at a
 refusal of that pass by a locked set (``PassLocked`` or ``PassSetErr``). The
 target keeps the results in per-entry flags (first place routed, stale or
-kept, second place landed, waiting or kept, and a locked-set refusal seen).
+kept, second place landed, waiting or kept, each place's host not yet
+answered at its check, and a locked-set refusal seen).
 A route does not leave its queue in a cycle in which its target has a pass
 result, and lane 1 waits while lane 0 routes to the same target, so no two
 judgements of one target meet in a cycle. The route judges:
 
 - a writer whose host has a live ``INV`` of the line: kept;
 - a writer whose host has a live ``INV_SET`` and no live ``INV`` of the line,
-  or a writer checked before the target first met a locked set: kept unless
-  the other place is kept;
+  or a writer checked before the target first met a locked set whose host
+  had not answered that set's ``INV_SET``: kept unless the other place is
+  kept;
 - a first place after the target's pass: kept unless that pass failed it;
 - a second place after the pass: kept if the pass snooped h. Without a live
   snoop it waits at the head of its route queue until the target has passed
@@ -352,7 +357,10 @@ judgements of one target meet in a cycle. The route judges:
 A first place that landed before the pass waits for it, and is kept if the
 pass shows h was the exclusive holder. The target's first locked-set refusal
 judges the waiting places under the set rule, and keeps the second when both
-wait. A stale place is
+wait. A place routed after that refusal waits for the next ``PassLocked``
+refusal instead, because a ``PassSetErr`` that has not locked the set may
+still be followed by a clean pass. A place whose host had answered the
+``INV_SET`` at its check is left to the pass in every case. A stale place is
 answered ``CMP``, writes nothing and is logged as ``ElogStaleWriteback``,
 the route's from the writer's entry and the pass's from up to two log ports
 per result port. A stale first place clears the dirty mark unless a second

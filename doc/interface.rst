@@ -607,19 +607,31 @@ Writebacks
   judges it. If that pass sends no ``INV`` to h while the first writeback is
   kept, the first data may be lost, so the line is poisoned. A kept
   writeback of the second place replaces the data of the first.
-- A merged writeback is judged under set invalidation when h had a live
-  ``INV_SET`` for the line's set at its check and no live ``INV`` of the line,
-  or when it was checked, and not yet judged, before the target's filter pass
-  was first refused by a locked set (or by an uncorrectable error in the
-  set). The filter's record of the set is lost, so the block cannot tell
-  which host owns the line. A writeback checked after that refusal without a
-  live ``INV_SET`` is judged by the target's pass, because its host has
-  either answered the ``INV_SET`` already or not yet been sent it. Such a writeback is kept unless the writeback in the other
-  host's place of the same entry is already kept, in which case it is stale,
-  so the first kept writeback stands. When one refusal judges both places,
-  the second place is kept, because its data landed last. A second-place
-  writeback found stale after its data landed over kept data of the first
-  place poisons the line.
+- An uncorrectable error in a filter set loses the filter's record of the
+  set, so the block cannot tell which host owns a line of it. A host answers
+  ``INV_SET`` only after it has sent ``WR_EVICT`` for every modified line of
+  the set (Host obligations), and no grant is made in a set while it waits
+  for or is under invalidation. A merged writeback from h is therefore judged
+  under set invalidation unless h had already answered, or timed out on, the
+  ``INV_SET`` of the locked set at its check. Such a writeback is judged by
+  the target's filter pass as above. Every other merged writeback that has no
+  live ``INV`` of the line is judged under set invalidation at one of these
+  points:
+
+  - its check, when h has a live ``INV_SET`` for the line's set;
+  - the target's first refusal by a locked set or by an uncorrectable error
+    in the set, when it was checked before that refusal;
+  - the target's next refusal by a locked set, when it was checked after the
+    first refusal. A refusal by an error that has not locked the set does not
+    judge it, and if the error is gone at the next pass, that pass judges it
+    as above.
+
+  Under set invalidation a writeback is kept unless the writeback in the
+  other host's place of the same entry is already kept, in which case it is
+  stale, so the first kept writeback stands. When one refusal judges both
+  places, the second place is kept, because its data landed last. A
+  second-place writeback found stale after its data landed over kept data of
+  the first place poisons the line.
 - A merged writeback that is not kept is stale. It keeps its ``CMP``, and its
   data is discarded and logged (``ElogStaleWriteback``). Two stale places
   found at one pass give two log entries.

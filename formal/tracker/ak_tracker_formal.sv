@@ -256,6 +256,7 @@ module ak_tracker_formal
   assign snoop.wb_check_live        = 1'b0;
   assign snoop.wb_check_line_live = 1'b0;
   assign snoop.wb_check_quarantined = 1'b0;
+  assign snoop.wb_check_set_answered = 1'b0;
 
   // BIAS UNIT
   // Lookup results, releases and verdicts are free. A drain request is held

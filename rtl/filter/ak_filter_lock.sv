@@ -45,6 +45,7 @@ module ak_filter_lock
   logic        [LockEntries-1:0]              draining;
   logic        [LockEntries-1:0]              ready;
   logic        [LockEntries-1:0]              sending;
+  logic        [LockEntries-1:0]              waiting;
   logic        [LockEntries-1:0]              clearing;
 
   always_comb begin
@@ -53,6 +54,7 @@ module ak_filter_lock
       draining[entry] = state_q[entry] == LockDrain;
       ready[entry]    = state_q[entry] == LockReady;
       sending[entry]  = state_q[entry] == LockSend;
+      waiting[entry]  = state_q[entry] == LockWait;
       clearing[entry] = state_q[entry] == LockClear;
     end
   end
@@ -168,6 +170,10 @@ module ak_filter_lock
   end
 
   assign setinv.req_valid = port_busy;
+
+  // The engine's context of an entry is current from the accept of its
+  // request until the set is rewritten.
+  assign setinv.held = SetInvLive'(waiting | clearing);
 
   always_comb begin
     for (int entry = 0; entry < LockEntries; entry++) begin

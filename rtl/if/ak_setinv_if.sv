@@ -11,13 +11,17 @@ interface ak_setinv_if;
   logic        [SetInvIdWidth-1:0] done_id;
   logic        [     NumHosts-1:0] done_timed_out;
 
+  // Accepted set invalidations whose set is still locked, by id
+  logic        [   SetInvLive-1:0] held;
+
   modport filter(
       output req_valid,
       output req,
       input req_ready,
       input done_valid,
       input done_id,
-      input done_timed_out
+      input done_timed_out,
+      output held
   );
   modport engine(
       input req_valid,
@@ -25,6 +29,7 @@ interface ak_setinv_if;
       output req_ready,
       output done_valid,
       output done_id,
-      output done_timed_out
+      output done_timed_out,
+      input held
   );
 endinterface

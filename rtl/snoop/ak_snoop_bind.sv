@@ -13,6 +13,8 @@ bind ak_snoop_engine ak_snoop_engine_chk #(
     .land_valid       (snoop.land_valid),
     .land_ready       (snoop.land_ready),
     .land_entry       (snoop.land_entry),
+    .wb_check_live    (snoop.wb_check_live),
+    .wb_check_set_answered(snoop.wb_check_set_answered),
     .setinv_valid     (setinv.req_valid),
     .setinv_ready     (setinv.req_ready),
     .setinv_req       (setinv.req),

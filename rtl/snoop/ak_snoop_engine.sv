@@ -106,6 +106,7 @@ module ak_snoop_engine
   logic [SetInvLive-1:0][HOSTS-1:0] setinv_pending_q;
   logic [SetInvLive-1:0][HOSTS-1:0] setinv_timed_out_q;
   logic [SetInvLive-1:0][HOSTS-1:0][SnoopSlotWidth-1:0] setinv_slot_q;
+  logic [SetInvLive-1:0][SetBits-1:0] setinv_set_q;
 
   // FREE SLOTS AND TAGS
   logic [HOSTS-1:0] slot_offer_valid;
@@ -550,6 +551,7 @@ module ak_snoop_engine
     always_ff @(posedge clk) begin
       if (start) begin
         setinv_slot_q[invalidation] <= slot_offer;
+        setinv_set_q[invalidation]  <= setinv.req.set[SetBits-1:0];
       end
     end
   end
@@ -631,5 +633,20 @@ module ak_snoop_engine
   assign snoop.wb_check_line_live = snoop.wb_check_valid && wb_line_hit != '0;
   assign snoop.wb_check_quarantined = snoop.wb_check_valid &&
       (wb_quarantined & snoop.wb_check_host[HOSTS-1:0]) != '0;
+
+  // A context keeps its hosts and answers after it is done, and the filter
+  // tells which contexts still belong to a locked set.
+  logic [SetInvLive-1:0] wb_set_answered;
+
+  always_comb begin
+    for (int invalidation = 0; invalidation < SetInvLive; invalidation++) begin
+      wb_set_answered[invalidation] = setinv.held[invalidation] &&
+          setinv_set_q[invalidation] == snoop.wb_check_line[SetBits-1:0] &&
+          (setinv_hosts_q[invalidation] & ~setinv_pending_q[invalidation] &
+           snoop.wb_check_host[HOSTS-1:0]) != '0;
+    end
+  end
+
+  assign snoop.wb_check_set_answered = snoop.wb_check_valid && wb_set_answered != '0;
 
 endmodule

@@ -21,6 +21,8 @@ module ak_snoop_engine_chk
     input logic                         land_valid,
     input logic                         land_ready,
     input logic        [EntryWidth-1:0] land_entry,
+    input logic                         wb_check_live,
+    input logic                         wb_check_set_answered,
 
     // FILTER
     input logic                            setinv_valid,
@@ -265,6 +267,12 @@ module ak_snoop_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       setinv_done_valid |-> setinv_pending_q[setinv_done_id])
   else $error("ak_snoop_engine: set invalidation %0d done without a request", setinv_done_id);
+
+  // The set was drained before its INV_SET and is refused while locked, so
+  // a host that has answered has no snoop left in it.
+  answered_set_has_no_live_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_check_set_answered |-> !wb_check_live)
+  else $error("ak_snoop_engine: writeback check answered and live for one set");
 
   setinv_side_by_side :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(setinv_pending_q) > 1);

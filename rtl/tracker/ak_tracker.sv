@@ -214,6 +214,7 @@ module ak_tracker
   logic [NumLanes-1:0]                 route_stale;
   logic [NumLanes-1:0]                 route_kept;
   logic [NumLanes-1:0]                 route_live;
+  logic [NumLanes-1:0]                 route_set_open;
   logic [NumLanes-1:0]                 route_poison;
 
   // MEMORY READS
@@ -369,6 +370,7 @@ module ak_tracker
       .wb_check_live       (snoop.wb_check_live),
       .wb_check_line_live  (snoop.wb_check_line_live),
       .wb_check_quarantined(snoop.wb_check_quarantined),
+      .wb_check_set_answered(snoop.wb_check_set_answered),
       .route_valid         (route_valid),
       .route_writer        (route_writer),
       .route_target        (route_target),
@@ -379,6 +381,7 @@ module ak_tracker
       .route_stale         (route_stale),
       .route_kept          (route_kept),
       .route_live          (route_live),
+      .route_set_open      (route_set_open),
       .route_poison        (route_poison)
   );
 
@@ -444,6 +447,7 @@ module ak_tracker
       .route_stale     (route_stale),
       .route_kept      (route_kept),
       .route_live      (route_live),
+      .route_set_open  (route_set_open),
       .route_poison    (route_poison),
       .fill_valid      (fill_valid),
       .fill_entry      (fill_entry),

@@ -51,6 +51,7 @@ module ak_tracker_coherence
     input logic [NumLanes-1:0]                 route_stale,
     input logic [NumLanes-1:0]                 route_kept,
     input logic [NumLanes-1:0]                 route_live,    // a snoop of the writer was live
+    input logic [NumLanes-1:0]                 route_set_open,  // may be judged at a locked refusal
     input logic [NumLanes-1:0]                 route_poison,
 
     input logic [NumLanes-1:0]                 fill_valid,
@@ -123,6 +124,8 @@ module ak_tracker_coherence
   logic [TRACKERS-1:0]                 merge_bad;      // the writer was found stale at its route
   logic [TRACKERS-1:0]                 merge_confirmed;  // the first place is kept
   logic [TRACKERS-1:0]                 merge_second_kept_q;
+  logic [TRACKERS-1:0]                 first_set_open;   // the writer had not answered the INV_SET
+  logic [TRACKERS-1:0]                 second_set_open;
   logic [TRACKERS-1:0]                 set_refused_q;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
   logic [TRACKERS-1:0]                 first_judge;      // a place is judged in this cycle
@@ -162,6 +165,7 @@ module ak_tracker_coherence
   logic [NumLanes-1:0]                 route_stale_q;
   logic [NumLanes-1:0]                 route_kept_q;
   logic [NumLanes-1:0]                 route_live_q;
+  logic [NumLanes-1:0]                 route_set_open_q;
   logic [NumLanes-1:0]                 route_poison_q;
   logic [TRACKERS-1:0]                 dirty_q;
   logic [TRACKERS-1:0]                 line_poison_q;
@@ -211,6 +215,7 @@ module ak_tracker_coherence
       .route_stale        (route_stale),
       .route_kept         (route_kept),
       .route_live         (route_live),
+      .route_set_open     (route_set_open),
       .route_poison       (route_poison),
       .fill_valid         (fill_valid),
       .fill_entry         (fill_entry),
@@ -225,6 +230,8 @@ module ak_tracker_coherence
       .merge_confirmed    (merge_confirmed),
       .merge_second_kept  (merge_second_kept),
       .merge_set_refused  (set_refused_q),
+      .first_set_open     (first_set_open),
+      .second_set_open    (second_set_open),
       .check_live_q       (check_live_q),
       .merge_pending      (merge_pending),
       .merged             (merged),
@@ -245,6 +252,7 @@ module ak_tracker_coherence
       .route_stale_q      (route_stale_q),
       .route_kept_q       (route_kept_q),
       .route_live_q       (route_live_q),
+      .route_set_open_q   (route_set_open_q),
       .route_poison_q     (route_poison_q),
       .reject_staged_q    (reject_staged_q),
       .verdict_staged_q   (verdict_staged_q),
@@ -325,6 +333,7 @@ module ak_tracker_coherence
     logic                         second_land_now;
     logic                         route_stale_now;
     logic                         route_kept_now;
+    logic                         route_open_now;
     logic                         second_route_own;
     logic                         route_poison_now;
     logic                         route_writer_stale;
@@ -437,6 +446,7 @@ module ak_tracker_coherence
       route_second_now   = 1'b0;
       route_stale_now    = 1'b0;
       route_kept_now     = 1'b0;
+      route_open_now     = 1'b0;
       second_route_own = 1'b0;
       route_poison_now   = 1'b0;
       route_writer_stale = 1'b0;
@@ -450,6 +460,7 @@ module ak_tracker_coherence
           route_second_now = route_second_q[lane];
           route_stale_now  = route_stale_q[lane];
           route_kept_now   = route_kept_q[lane];
+          route_open_now   = route_set_open_q[lane];
           route_poison_now = route_poison_q[lane];
         end
         // A second place that does not land routes to its own slot.
@@ -569,6 +580,8 @@ module ak_tracker_coherence
         merge_bad[entry]           <= 1'b0;
         merge_confirmed[entry]     <= 1'b0;
         merge_second_kept_q[entry] <= 1'b0;
+        first_set_open[entry]      <= 1'b0;
+        second_set_open[entry]     <= 1'b0;
         set_refused_q[entry]       <= 1'b0;
         merge_rejected_q[entry]    <= 1'b0;
         merged[entry]              <= 1'b0;
@@ -596,6 +609,8 @@ module ak_tracker_coherence
         merge_bad[entry]           <= 1'b0;
         merge_confirmed[entry]     <= 1'b0;
         merge_second_kept_q[entry] <= 1'b0;
+        first_set_open[entry]      <= 1'b0;
+        second_set_open[entry]     <= 1'b0;
         set_refused_q[entry]       <= 1'b0;
         merge_rejected_q[entry]    <= 1'b0;
         merged[entry]              <= 1'b0;
@@ -622,6 +637,7 @@ module ak_tracker_coherence
           merge_routed[entry]    <= 1'b1;
           merge_bad[entry]       <= route_stale_now;
           merge_confirmed[entry] <= route_kept_now;
+          first_set_open[entry]  <= route_open_now;
         end
         if (first_kept_now) begin
           merge_confirmed[entry] <= 1'b1;
@@ -643,6 +659,7 @@ module ak_tracker_coherence
           merge_rejected_q[entry]    <= 1'b1;
           merge_second_early[entry]  <= !route_kept_now;
           merge_second_kept_q[entry] <= route_kept_now;
+          second_set_open[entry]     <= route_open_now;
         end
         if (route_writer_hit) begin
           dropped_q[entry]    <= route_writer_stale;

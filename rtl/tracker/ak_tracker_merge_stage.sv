@@ -32,6 +32,7 @@ module ak_tracker_merge_stage
     input logic [NumLanes-1:0]                 route_stale,
     input logic [NumLanes-1:0]                 route_kept,
     input logic [NumLanes-1:0]                 route_live,    // a snoop of the writer was live
+    input logic [NumLanes-1:0]                 route_set_open,
     input logic [NumLanes-1:0]                 route_poison,
 
     input logic [NumLanes-1:0]                 fill_valid,
@@ -49,6 +50,8 @@ module ak_tracker_merge_stage
     input logic [TRACKERS-1:0]                           merge_confirmed,
     input logic [TRACKERS-1:0]                           merge_second_kept,
     input logic [TRACKERS-1:0]                           merge_set_refused,
+    input logic [TRACKERS-1:0]                           first_set_open,
+    input logic [TRACKERS-1:0]                           second_set_open,
     input logic [TRACKERS-1:0]                           check_live_q,
     input logic [TRACKERS-1:0][1:0]                      merge_pending,
     input logic [TRACKERS-1:0]                           merged,
@@ -72,6 +75,7 @@ module ak_tracker_merge_stage
     output logic [NumLanes-1:0]                 route_stale_q,
     output logic [NumLanes-1:0]                 route_kept_q,
     output logic [NumLanes-1:0]                 route_live_q,
+    output logic [NumLanes-1:0]                 route_set_open_q,
     output logic [NumLanes-1:0]                 route_poison_q,
 
     output logic [FilterResultPorts-1:0]                 reject_staged_q,
@@ -119,7 +123,10 @@ module ak_tracker_merge_stage
   // The first refusal by a locked set judges the waiting places under set
   // invalidation, because the retried pass finds the set empty. The first
   // kept place stands. A second place that is waiting has landed after the
-  // first, so when both wait the second stands.
+  // first, so when both wait the second stands. A place routed after that
+  // refusal is judged so at the next refusal by a locked set, not by a set
+  // error, which may still clear. A place whose host had answered the
+  // INV_SET at its check is left to the pass.
   //
   // A stale second place whose data landed over kept data of the first
   // poisons the line, because that data may be lost. Otherwise a stale place
@@ -140,6 +147,11 @@ module ak_tracker_merge_stage
       logic                  second_kept;
       logic                  live;
       logic                  locked;
+      logic                  relocked;
+      logic                  first_open;
+      logic                  second_open;
+      logic                  first_locked;
+      logic                  second_locked;
       logic                  exclusive;
       logic                  snooped;
       logic                  first_wait;
@@ -158,6 +170,8 @@ module ak_tracker_merge_stage
       early         = merge_second_early[target];
       second_kept   = merge_second_kept[target];
       live          = check_live_q[target];
+      first_open    = first_set_open[target];
+      second_open   = second_set_open[target];
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (merge_staged_q[lane] && merge_target_q[lane] == result[port].entry) begin
           if (merge_second_q[lane]) begin
@@ -171,35 +185,40 @@ module ak_tracker_merge_stage
         if (route_staged_q[lane] && route_merge_q[lane] &&
             route_target_q[lane] == result[port].entry) begin
           if (!route_second_q[lane]) begin
-            routed    = 1'b1;
-            bad       = route_stale_q[lane];
-            confirmed = route_kept_q[lane];
+            routed     = 1'b1;
+            bad        = route_stale_q[lane];
+            confirmed  = route_kept_q[lane];
+            first_open = route_set_open_q[lane];
           end else if (route_land_q[lane]) begin
             landed      = 1'b1;
             early       = !route_kept_q[lane];
             second_kept = route_kept_q[lane];
+            second_open = route_set_open_q[lane];
           end
         end
         if (route_staged_q[lane] && route_writer_q[lane] == result[port].entry) begin
           live = route_live_q[lane];
         end
       end
-      other      = host ^ HostWidth'(1);
-      locked     = result_retry[port] && result[port].status inside {PassLocked, PassSetErr} &&
+      other         = host ^ HostWidth'(1);
+      locked        = result_retry[port] && result[port].status inside {PassLocked, PassSetErr} &&
           !merge_set_refused[target];
-      exclusive  = result[port].status == PassDone && result[port].snoop_excl[host];
-      snooped    = result[port].status == PassDone && result[port].snoop_hosts[other];
-      first_wait = taken && routed && !bad && !confirmed;
+      relocked      = result_retry[port] && result[port].status == PassLocked;
+      first_locked  = first_open && (locked || relocked);
+      second_locked = second_open && (locked || relocked);
+      exclusive     = result[port].status == PassDone && result[port].snoop_excl[host];
+      snooped       = result[port].status == PassDone && result[port].snoop_hosts[other];
+      first_wait    = taken && routed && !bad && !confirmed;
 
       first_stale  = first_wait && ((result_done[port] && !exclusive) ||
-          (locked && (early || second_kept)));
-      second_stale = early && ((result_done[port] && !snooped) || (locked && confirmed));
+          (first_locked && (early || second_kept)));
+      second_stale = early && ((result_done[port] && !snooped) || (second_locked && confirmed));
       first_held   = confirmed || (result_done[port] && first_wait && exclusive);
 
       result_first_kept[port] = first_wait &&
-          ((result_done[port] && exclusive) || (locked && !early && !second_kept));
+          ((result_done[port] && exclusive) || (first_locked && !early && !second_kept));
       result_first_drop[port]    = first_stale;
-      result_second_judged[port] = early && (result_done[port] || locked);
+      result_second_judged[port] = early && (result_done[port] || second_locked);
       result_second_kept[port]   = result_second_judged[port] && !second_stale;
 
       stale_log_valid[port]                   = first_stale;
@@ -300,15 +319,16 @@ module ak_tracker_merge_stage
   end
 
   always_ff @(posedge clk) begin
-    route_writer_q <= route_writer;
-    route_target_q <= route_target;
-    route_merge_q  <= route_merge;
-    route_second_q <= route_second;
-    route_land_q   <= route_land;
-    route_stale_q  <= route_stale;
-    route_kept_q   <= route_kept;
-    route_live_q   <= route_live;
-    route_poison_q <= route_poison;
+    route_writer_q   <= route_writer;
+    route_target_q   <= route_target;
+    route_merge_q    <= route_merge;
+    route_second_q   <= route_second;
+    route_land_q     <= route_land;
+    route_stale_q    <= route_stale;
+    route_kept_q     <= route_kept;
+    route_live_q     <= route_live;
+    route_set_open_q <= route_set_open;
+    route_poison_q   <= route_poison;
   end
 
   // FILL STAGE

@@ -58,6 +58,7 @@ module ak_tracker_writeback
     input  logic                     wb_check_live,
     input  logic                     wb_check_line_live,
     input  logic                     wb_check_quarantined,
+    input  logic                     wb_check_set_answered,
 
     output logic [NumLanes-1:0]                 route_valid,
     output logic [NumLanes-1:0][EntryWidth-1:0] route_writer,
@@ -69,6 +70,7 @@ module ak_tracker_writeback
     output logic [NumLanes-1:0]                 route_stale,
     output logic [NumLanes-1:0]                 route_kept,    // judged and kept at the route
     output logic [NumLanes-1:0]                 route_live,
+    output logic [NumLanes-1:0]                 route_set_open,  // may be judged at a locked refusal
     output logic [NumLanes-1:0]                 route_poison
 );
 
@@ -299,6 +301,7 @@ module ak_tracker_writeback
   logic   [NumLanes-1:0]                  live_q;
   logic   [NumLanes-1:0]                  line_live_q;
   logic   [NumLanes-1:0]                  locked_q;  // the target had met a locked set at the check
+  logic   [NumLanes-1:0]                  answered_q;  // the writer had answered the set's INV_SET
   logic   [NumLanes-1:0]                  check_request;
   logic   [NumLanes-1:0]                  check_grant;
   logic                                   check_turn_q;
@@ -382,8 +385,11 @@ module ak_tracker_writeback
   // A writer with a live INV_SET, or one checked before the target's pass
   // first met a locked set, is judged under set invalidation. The set has
   // lost its record, so the first place of the two to be kept stands. A
-  // writer checked after that refusal without a live INV_SET has already
-  // answered it, or the INV_SET is still to be sent, and the pass judges it.
+  // writer checked after that refusal without a live INV_SET waits for the
+  // next refusal by a locked set, or else the next pass judges it, because
+  // a set error that has not locked the set may still clear. A writer that
+  // had answered the INV_SET of the locked set at its check sent everything
+  // it held before the answer, so the pass judges it in every case.
   //
   // A route waits out a pass result of its target, so that it is judged
   // either before the pass or after it. Lane 1 waits while lane 0 routes to
@@ -394,6 +400,7 @@ module ak_tracker_writeback
       logic                  live;
       logic                  line_live;
       logic                  locked;
+      logic                  answered;
       logic                  rejected;
       logic                  set_judged;
       logic                  other_kept;
@@ -409,10 +416,11 @@ module ak_tracker_writeback
       line_live   = check_grant[lane] ? wb_check_line_live : line_live_q[lane];
       locked      = check_grant[lane] ? merge_set_refused[IndexWidth'(slot_owner)] :
           locked_q[lane];
+      answered    = check_grant[lane] ? wb_check_set_answered : answered_q[lane];
       other_kept  = head_route[lane].second ? merge_first_kept[IndexWidth'(slot_owner)] :
           merge_second_kept[IndexWidth'(slot_owner)];
       set_judged  = head_route[lane].merge && !line_live &&
-          (live || (merge_set_refused[IndexWidth'(slot_owner)] && !locked));
+          (live || (merge_set_refused[IndexWidth'(slot_owner)] && !locked && !answered));
       rejected    = merge_rejected[IndexWidth'(slot_owner)] && head_route[lane].merge && !live;
       judged      = live || entry_passed[IndexWidth'(slot_owner)];
       decided     = 1'b1;
@@ -450,6 +458,7 @@ module ak_tracker_writeback
       route_stale[lane]  = quarantined || rejected;
       route_kept[lane]   = head_route[lane].merge && !quarantined && !rejected && judged;
       route_live[lane]   = live && !quarantined;
+      route_set_open[lane] = !answered;
       route_poison[lane] = head_route[lane].poison;
     end
 
@@ -481,6 +490,7 @@ module ak_tracker_writeback
         live_q[lane]        <= wb_check_live;
         line_live_q[lane]   <= wb_check_line_live;
         locked_q[lane]      <= merge_set_refused[IndexWidth'(head_route[lane].target)];
+        answered_q[lane]    <= wb_check_set_answered;
       end
     end
   end

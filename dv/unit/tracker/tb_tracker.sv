@@ -409,6 +409,7 @@ module tb_tracker
   assign wb_check_line              = snoop.wb_check_line;
   assign snoop.wb_check_live        = 1'b0;
   assign snoop.wb_check_line_live = 1'b0;
+  assign snoop.wb_check_set_answered = 1'b0;
 
   // The quarantine answer is needed in the cycle of the check, so the bench
   // keeps its quarantined lines in this small table.
