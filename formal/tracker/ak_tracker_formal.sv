@@ -254,7 +254,9 @@ module ak_tracker_formal
   assign snoop.land_valid           = land_valid;
   assign snoop.land_entry           = EntryWidth'(land_entry);
   assign snoop.wb_check_live        = 1'b0;
+  assign snoop.wb_check_line_live = 1'b0;
   assign snoop.wb_check_quarantined = 1'b0;
+  assign snoop.wb_check_set_answered = 1'b0;
 
   // BIAS UNIT
   // Lookup results, releases and verdicts are free. A drain request is held

@@ -106,6 +106,7 @@ module ak_snoop_engine
   logic [SetInvLive-1:0][HOSTS-1:0] setinv_pending_q;
   logic [SetInvLive-1:0][HOSTS-1:0] setinv_timed_out_q;
   logic [SetInvLive-1:0][HOSTS-1:0][SnoopSlotWidth-1:0] setinv_slot_q;
+  logic [SetInvLive-1:0][SetBits-1:0] setinv_set_q;
 
   // FREE SLOTS AND TAGS
   logic [HOSTS-1:0] slot_offer_valid;
@@ -550,6 +551,7 @@ module ak_snoop_engine
     always_ff @(posedge clk) begin
       if (start) begin
         setinv_slot_q[invalidation] <= slot_offer;
+        setinv_set_q[invalidation]  <= setinv.req.set[SetBits-1:0];
       end
     end
   end
@@ -614,6 +616,8 @@ module ak_snoop_engine
   assign snoop_timeout = snoop_timeout_q;
 
   // WRITEBACK CHECK
+  logic [MaxSnoops-1:0] wb_line_hit;  // live INV of the line itself
+
   for (genvar slot = 0; slot < MaxSnoops; slot++) begin : g_wb
     localparam int unsigned SlotHost = (HOSTS == 2) ? slot / SlotsPerHost : 0;
 
@@ -622,10 +626,27 @@ module ak_snoop_engine
         slot_line_q[slot][SetBits-1:0] == snoop.wb_check_line[SetBits-1:0] &&
         (slot_set_q[slot] ||
          slot_line_q[slot][LineAddrWidth-1:SetBits] == snoop.wb_check_line[LineAddrWidth-1:SetBits]);
+    assign wb_line_hit[slot] = wb_slot_hit[slot] && !slot_set_q[slot];
   end
 
   assign snoop.wb_check_live = snoop.wb_check_valid && wb_slot_hit != '0;
+  assign snoop.wb_check_line_live = snoop.wb_check_valid && wb_line_hit != '0;
   assign snoop.wb_check_quarantined = snoop.wb_check_valid &&
       (wb_quarantined & snoop.wb_check_host[HOSTS-1:0]) != '0;
+
+  // A context keeps its hosts and answers after it is done, and the filter
+  // tells which contexts still belong to a locked set.
+  logic [SetInvLive-1:0] wb_set_answered;
+
+  always_comb begin
+    for (int invalidation = 0; invalidation < SetInvLive; invalidation++) begin
+      wb_set_answered[invalidation] = setinv.held[invalidation] &&
+          setinv_set_q[invalidation] == snoop.wb_check_line[SetBits-1:0] &&
+          (setinv_hosts_q[invalidation] & ~setinv_pending_q[invalidation] &
+           snoop.wb_check_host[HOSTS-1:0]) != '0;
+    end
+  end
+
+  assign snoop.wb_check_set_answered = snoop.wb_check_valid && wb_set_answered != '0;
 
 endmodule

@@ -171,6 +171,10 @@ module tb_snoop
   assign setinv_done_id = setinv.done_id;
   assign setinv_done_timed_out = setinv.done_timed_out;
 
+  // No set is held locked here. The bench's snoops do not keep the filter's
+  // drain rule, so the answered check is left to the full design.
+  assign setinv.held = '0;
+
   // HOSTS
   assign bisnp0_valid = bisnp0.valid;
   assign bisnp0.ready = bisnp0_ready;
