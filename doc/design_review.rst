@@ -417,3 +417,26 @@ the built design by tests and probes.
      - ``test_tag_turnaround`` (both builds, each host, both channels after
        both response types, with the two-cycle case as control) and the
        ingress tag checker in every top-level run.
+   * - G15
+     - A ``WR_EVICT`` merged into an entry that waits for its pass, from the
+       line's only owner, was judged stale once an uncorrectable error in
+       the set had it invalidated and emptied, so one well-behaved host
+       lost its data to one filter error. Under two live ``INV_SET`` a
+       writeback from a host that did not own the line replaced the owner's
+       merged data. Found by reading, a second place landing in the cycle of
+       its target's pass was judged by no pass, two stale places at one pass
+       logged one entry, and a target could go on before a second place's
+       data had landed.
+     - High
+     - Every merged writeback is judged exactly once, at its check, at the
+       target's pass or at the target's locked-set refusal. A writeback
+       whose host has not yet answered its set's ``INV_SET`` when the set's
+       record is lost is judged under set invalidation, where the first kept
+       writeback stands. Each stale place is logged. The target holds its
+       memory read and its steps until every merged writer's data has
+       landed. The rules are in the Writebacks section of the specification.
+     - ``test_gap_writeback`` (both builds), of which
+       ``test_rogue_second_after_set_error_refusal`` still fails (see the
+       README's known issues), ``test_gap_coherence``, and the tracker
+       checker's ``merge_judged_once``, ``merge_judged_before_retire`` and
+       ``merge_landed_before_step`` in every top-level run.

@@ -228,18 +228,22 @@ only compute parameters.
   may have counted within one window reach the threshold, because it cannot
   see when a flip starts. The exact threshold, window and detector capacity
   are checked by the directed tests of `test_page_bias` only.
-- A second-place writeback whose check came before an `INV_SET` of its set
-  was live is found stale once the set has been emptied, as a first-place
-  merge is, and its data is discarded. While both hosts have a live `INV_SET`
-  for a set, a `WR_EVICT` from either passes the check, so a host that writes
-  back a line it does not own can replace the owner's merged data when it
-  lands second.
-- Found by reading the per-host merge places, not by a test: a second place
-  that lands in the same cycle as its target's pass is judged by no pass, so
-  a stale write could go unpoisoned; when both places are found stale at one
-  pass only the first writer is logged; and a second-place merge decided in
-  the same cycle as a pass with no snoops can let the target go on before the
-  second writer's data lands.
+- `test_gap_writeback.test_rogue_second_after_set_error_refusal[2h]`: when
+  a target's filter pass is refused by an uncorrectable error in its set
+  while all four set lock entries are taken, the owner's `WR_EVICT` and a
+  `WR_EVICT` from a host that does not hold the line can both merge before
+  the set is locked. The entry has one data slot, so when the later lock
+  refusal judges both places the data that landed last stands, and the
+  owner's writeback is logged stale if the other host's landed after it.
+  This needs a misbehaving host and an uncorrectable filter error together,
+  and one well-behaved host with one error loses no data. A second data
+  slot per entry, or poisoning the line in that case, would close it.
+- No top-level test reaches a second-place merge whose target's pass sends
+  no snoop (`test_gap_writeback.test_second_place_around_pass` sends an
+  `INV` to the writer in every trial), and the ports do not show which
+  trial of that sweep lands in the cycle of the pass. The checker
+  assertions `merge_judged_once`, `merge_judged_before_retire` and
+  `merge_landed_before_step` cover those cycles in every top-level run.
 - No top-level test holds more than four snoop requests for one set of
   targets waiting, so the case that the engine's larger request queues fix is
   reached by no test.
