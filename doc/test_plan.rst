@@ -154,6 +154,12 @@ Tests
    "", "``test_write_back_stays_with_moved_table``", "1H, 2H", "a flip's table write is held at memory while another table line is read with poison, and ``BIAS_BASE`` then moves the table. The write-back goes to the old table, the new table is not written, and its device page is flipped back by an ``RD_S``"
    "", "``test_write_back_bound_under_flips``", "1H, 2H", "64 flips to host bias run back to back while a table line of another page is read with poison. At most one other table write goes between the read's data and the write-back"
    "", "``test_write_back_passes_flip_recall``", "1H, 2H", "a flip waits for host 0 to answer its recall while another table line is read with poison. The write-back is issued before the flip's table write"
+   "``test_gap_writeback``", "``test_owner_writeback_after_set_error_refusal``", "1H, 2H", "the owner's ``WR_EVICT`` merges into an entry whose pass was refused by an uncorrectable error in the set while every lock entry is taken, before its ``INV_SET`` is live. Its data stands and nothing is logged stale"
+   "", "``test_merged_writeback_kept_through_set_invalidation``", "1H, 2H", "the owner's writeback is swept from three cycles ahead of to four cycles after an atomic whose set has an uncorrectable error. In every trial the atomic and memory see the owner's data"
+   "", "``test_owner_first_under_set_invalidation``", "2H", "both hosts have a live ``INV_SET``, the owner writes back first and the other host second. The owner's data stands and the other host is logged stale"
+   "", "``test_rogue_second_after_set_error_refusal``", "2H", "the owner and then the other host write back after a set error refusal with every lock entry taken. The owner's data stands and one stale entry names the other host (a known issue)"
+   "", "``test_two_stale_places_at_one_pass``", "2H", "both hosts write back a line that neither holds while an entry waits for its pass. Memory is unchanged and each host is logged stale once"
+   "", "``test_second_place_around_pass``", "2H", "the owner's second-place writeback, beside another host's first place, is swept over the cycles around its target's pass. The owner's data stands and one stale entry names the other host in every trial"
    "``test_gap_registers``", "``test_quarantine_clamped_to_depth``", "1H, 2H", "``QUARANTINE`` reads back clamped to the quarantine table's depth (64 in 1H, 32 in 2H)"
    "", "``test_quarantine_late_response_after_clamp``", "1H, 2H", "with ``QUARANTINE`` written as 255, a late answer after the depth less one further timeouts is logged as late, not as an unknown tag"
    "", "``test_event_in_clear_cycle``", "1H, 2H", "memory reads and writes, the table read of an ``RD_S`` and the table write of a flip are issued at a sweep of cycles around an ``EVENT_CLEAR`` write, timed by their AR or AW. Table accesses must go from not counted to counted at the same offset as memory accesses, as an event of the clear's own cycle is counted after it"
