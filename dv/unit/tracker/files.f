@@ -18,6 +18,7 @@ rtl/common/ak_rr_arb.sv
 rtl/bias/ak_bias_pkg.sv
 rtl/bias/ak_bias_cache.sv
 rtl/bias/ak_bias_fill.sv
+rtl/bias/ak_bias_rewrite.sv
 rtl/bias/ak_bias_lock.sv
 rtl/bias/ak_bias_hot.sv
 rtl/bias/ak_bias_decide.sv
