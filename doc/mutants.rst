@@ -321,3 +321,7 @@ seed 1 on the committed table, recorded in its status column.
   fault test, m19 by the filter bench's reset check, m24 and m33 by the
   engine bench's checks and the engine checker, m34 by the progress watchdog
   and m35 by the host monitor.
+* The merge-place judging of the engine and the filter's lock table moved
+  m19, m24 and m33 with their text. They were relocated with
+  ``run.py --check --relocate`` and run again with ``run.py --ids``, and
+  all three are killed.
