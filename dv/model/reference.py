@@ -93,6 +93,7 @@ class Quarantine:
     line: int = None  # quarantined for one line, or
     set_index: int = None  # for every line of a filter set
     further: int = 0  # timeouts since
+    regranted: set = field(default_factory=set)  # lines granted exclusive to the host since
 
 
 @dataclass
@@ -348,12 +349,21 @@ class DcohModel:
             entry for entry in self.quarantined if (entry.host, entry.tag) != (host, tag)
         ]
 
+    def _quarantine_covers(self, entry, host, line):
+        return entry.host == host and (entry.line == line or entry.set_index == line % self.filter_sets)
+
     def is_quarantined(self, host, line):
         return any(
-            entry.host == host
-            and (entry.line == line or entry.set_index == line % self.filter_sets)
+            self._quarantine_covers(entry, host, line) and line not in entry.regranted
             for entry in self.quarantined
         )
+
+    def _regranted(self, host, line):
+        """An exclusive grant after the timeout gives the host a new copy,
+        whose writeback the quarantined tag no longer covers."""
+        for entry in self.quarantined:
+            if self._quarantine_covers(entry, host, line):
+                entry.regranted.add(line)
 
     def _settle(self, line, state, skip=None, taker=None):
         """Apply every pending release except the one a writeback brings itself."""
@@ -529,6 +539,7 @@ class DcohModel:
         else:
             state.owner = req.host
             grant = spec.GRANT_E
+            self._regranted(req.host, req.line)
         state.grants[req.host] = req
         return Expect("drs", data=data, data_known=known, poison_known=known, state=grant)
 

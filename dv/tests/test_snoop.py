@@ -214,6 +214,34 @@ def check_model_rules():
         "stale writeback logged",
     )
 
+    # A writeback of a copy granted exclusive after the timeout is kept
+    drive = _Driver()
+    old = drive.commit(drive.request(0, spec.OP_RD_E))
+    drive.commit(drive.request(1, spec.OP_WR, data=5))
+    drive.model.snoop_timed_out(0, 9, line=old.line)
+    drive.model.host_release(0, old.line, "poison", grant=old)
+    drive.commit(drive.request(1, spec.OP_WR, data=6))
+    again = drive.commit(drive.request(0, spec.OP_RD_E))
+    expect(again.expect.state == spec.GRANT_E and again.expect.data == 6, "RD_E granted again after the timeout")
+    writeback = drive.request(0, spec.OP_WR_EVICT, data=0x66)
+    drive.model.host_release(0, old.line, "writeback", 0x66, writeback, again)
+    drive.commit(writeback)
+    expect(drive.model.read_line(old.line) == (0x66, False), "writeback of the new copy kept")
+    expect(not drive.model.expected_log, "writeback of the new copy not logged")
+
+    # The same after an INV_SET timeout, and the rest of the set stays quarantined
+    drive = _Driver()
+    grant = drive.request(0, spec.OP_RD_E)
+    set_index = grant.line % drive.model.filter_sets
+    drive.model.snoop_timed_out(0, 10, set_index=set_index)
+    drive.commit(grant)
+    writeback = drive.request(0, spec.OP_WR_EVICT, data=0x77)
+    drive.model.host_release(0, grant.line, "writeback", 0x77, writeback, grant)
+    drive.commit(writeback)
+    expect(drive.model.read_line(grant.line) == (0x77, False), "writeback of a line granted after INV_SET kept")
+    other = grant.line + drive.model.filter_sets
+    expect(drive.model.is_quarantined(0, other), "other lines of the set still quarantined")
+
     # An uncached read from the exclusive holder is not snooped and sees memory
     drive = _Driver()
     grant = drive.commit(drive.request(0, spec.OP_RD_E))
