@@ -160,6 +160,7 @@ Tests
    "", "``test_rogue_second_after_set_error_refusal``", "2H", "the owner and then the other host write back after a set error refusal with every lock entry taken. The owner's data stands and one stale entry names the other host (a known issue)"
    "", "``test_two_stale_places_at_one_pass``", "2H", "both hosts write back a line that neither holds while an entry waits for its pass. Memory is unchanged and each host is logged stale once"
    "", "``test_second_place_around_pass``", "2H", "the owner's second-place writeback, beside another host's first place, is swept over the cycles around its target's pass. The owner's data stands and one stale entry names the other host in every trial"
+   "``test_regrant_writeback``", "``test_writeback_after_regrant_past_inv_timeout``, ``test_writeback_after_regrant_past_set_timeout``, ``test_old_copy_writeback_after_inv_timeout``", "1H, 2H", "host 0 never answers an ``INV`` (or the ``INV_SET`` of an uncorrectable set) from lane 1, and its tag stays quarantined. A line it is then granted with ``RD_E``, modifies and writes back keeps host 0's data with nothing logged stale, while a writeback of the copy the timed-out ``INV`` covered is discarded, answered ``CMP`` and logged stale"
    "``test_gap_registers``", "``test_quarantine_clamped_to_depth``", "1H, 2H", "``QUARANTINE`` reads back clamped to the quarantine table's depth (64 in 1H, 32 in 2H)"
    "", "``test_quarantine_late_response_after_clamp``", "1H, 2H", "with ``QUARANTINE`` written as 255, a late answer after the depth less one further timeouts is logged as late, not as an unknown tag"
    "", "``test_event_in_clear_cycle``", "1H, 2H", "memory reads and writes, the table read of an ``RD_S`` and the table write of a flip are issued at a sweep of cycles around an ``EVENT_CLEAR`` write, timed by their AR or AW. Table accesses must go from not counted to counted at the same offset as memory accesses, as an event of the clear's own cycle is counted after it"
