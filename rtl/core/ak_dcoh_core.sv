@@ -348,6 +348,7 @@ module ak_dcoh_core
       .cfg          (cfg),
       .snoop        (snoop),
       .setinv       (setinv),
+      .filter       (filter),
       .birsp0       (birsp0),
       .birsp1       (birsp1),
       .bisnp0       (bisnp0),

@@ -48,9 +48,11 @@ module ak_filter_lane
     output logic [   SetWordWidth-1:0] write_data,
 
     // RESULT
-    output logic           result_valid,
-    output filter_result_t result,
-    output logic           corrected
+    output logic                               result_valid,
+    output filter_result_t                     result,
+    output logic           [LineAddrWidth-1:0] result_line,
+    output source_e                            result_source,
+    output logic                               corrected
 );
 
   localparam int unsigned CheckWidth = WayWidth - WayDataWidth;
@@ -235,15 +237,17 @@ module ak_filter_lane
   assign lock_set = decide_set;
 
   // WRITE STAGE
-  logic                                          write_stage_q;
-  logic                                          write_ram_q;
-  logic           [   SetBits-1:0]               write_set_q;
-  logic           [FilterWays-1:0][TagWidth-1:0] write_tags_q;
-  logic           [FilterWays-1:0][NumHosts-1:0] write_presence_q;
-  logic           [FilterWays-1:0]               write_exclusive_q;
-  logic           [  LruWidth-1:0]               write_lru_q;
-  filter_result_t                                write_result_q;
-  logic                                          write_corrected_q;
+  logic                                             write_stage_q;
+  logic                                             write_ram_q;
+  logic           [      SetBits-1:0]               write_set_q;
+  logic           [   FilterWays-1:0][TagWidth-1:0] write_tags_q;
+  logic           [   FilterWays-1:0][NumHosts-1:0] write_presence_q;
+  logic           [   FilterWays-1:0]               write_exclusive_q;
+  logic           [     LruWidth-1:0]               write_lru_q;
+  filter_result_t                                   write_result_q;
+  logic           [LineAddrWidth-1:0]               write_line_q;
+  source_e                                          write_source_q;
+  logic                                             write_corrected_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -261,6 +265,8 @@ module ak_filter_lane
     if (decide_valid_q) begin
       write_set_q    <= decide_set;
       write_result_q <= decide_result;
+      write_line_q   <= decide_pass_q.line;
+      write_source_q <= decide_pass_q.source;
       write_lru_q    <= lru_next;
       for (int index = 0; index < FilterWays; index++) begin
         if (update && (way == FilterWayWidth'(index))) begin
@@ -298,16 +304,18 @@ module ak_filter_lane
     assign write_data[index*WayWidth+:WayWidth] = {check, data};
   end
 
-  assign write_valid  = write_ram_q;
-  assign write_bank   = write_set_q[FilterBankWidth-1:0];
-  assign write_row    = write_set_q[SetBits-1:FilterBankWidth];
+  assign write_valid   = write_ram_q;
+  assign write_bank    = write_set_q[FilterBankWidth-1:0];
+  assign write_row     = write_set_q[SetBits-1:FilterBankWidth];
 
-  assign result_valid = write_stage_q;
-  assign result       = write_result_q;
-  assign corrected    = write_corrected_q;
+  assign result_valid  = write_stage_q;
+  assign result        = write_result_q;
+  assign result_line   = write_line_q;
+  assign result_source = write_source_q;
+  assign corrected     = write_corrected_q;
 
   // SETS IN FLIGHT
-  assign stage_valid  = {write_stage_q, decide_valid_q, read_valid_q};
-  assign stage_set    = {write_set_q, decide_set, query_set};
+  assign stage_valid   = {write_stage_q, decide_valid_q, read_valid_q};
+  assign stage_set     = {write_set_q, decide_set, query_set};
 
 endmodule

@@ -138,6 +138,8 @@ module ak_snoop_filter
         .write_data     (lane_write_data[lane]),
         .result_valid   (filter.result_valid[lane]),
         .result         (filter.result[lane]),
+        .result_line    (filter.result_line[lane]),
+        .result_source  (filter.result_source[lane]),
         .corrected      (corrected[lane])
     );
   end

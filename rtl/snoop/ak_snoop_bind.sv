@@ -1,7 +1,8 @@
 // Checker binds of the back-invalidate engine.
 bind ak_snoop_engine ak_snoop_engine_chk #(
     .HOSTS        (HOSTS),
-    .BACKLOG_WIDTH(BacklogWidth)
+    .BACKLOG_WIDTH(BacklogWidth),
+    .SET_BITS     (SetBits)
 ) u_snoop_engine_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -15,6 +16,9 @@ bind ak_snoop_engine ak_snoop_engine_chk #(
     .land_entry       (snoop.land_entry),
     .wb_check_live    (snoop.wb_check_live),
     .wb_check_set_answered(snoop.wb_check_set_answered),
+    .wb_check_valid   (snoop.wb_check_valid),
+    .wb_check_host    (snoop.wb_check_host[HOSTS-1:0]),
+    .wb_check_line    (snoop.wb_check_line),
     .setinv_valid     (setinv.req_valid),
     .setinv_ready     (setinv.req_ready),
     .setinv_req       (setinv.req),
@@ -46,7 +50,18 @@ bind ak_snoop_engine ak_snoop_engine_chk #(
     .check_held       (u_resolve.timeout_wait),
     .expired_valid    (u_resolve.expired_valid),
     .expired_live     (u_resolve.expired_live),
-    .check_live       (u_resolve.check_live_q)
+    .check_live       (u_resolve.check_live_q),
+    .quarantine_bound (cfg.quarantine_bound),
+    .tag_timeout      (tag_timeout),
+    .timeout_tag      (timeout_tag),
+    .timeout_set      (timeout_set),
+    .timeout_line     (timeout_line),
+    .tag_free         (tag_free),
+    .free_late        (held_late),
+    .free_tag         (held_tag),
+    .grant_valid      (grant_to_host),
+    .grant_line       (grant_line_q),
+    .wb_quarantined   (wb_quarantined)
 );
 
 bind ak_snoop_resolve ak_snoop_resolve_chk u_snoop_resolve_chk (

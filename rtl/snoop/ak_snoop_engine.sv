@@ -14,6 +14,7 @@ module ak_snoop_engine
 
     ak_snoop_if.engine   snoop,
     ak_setinv_if.engine  setinv,
+    ak_filter_if.engine  filter,
     ak_birsp_if.engine   birsp0,
     ak_birsp_if.engine   birsp1,
     ak_bisnp_if.engine   bisnp0,
@@ -193,6 +194,11 @@ module ak_snoop_engine
   logic [MaxSnoops-1:0] wb_slot_hit;
   logic [HOSTS-1:0] wb_quarantined;
 
+  // EXCLUSIVE GRANTS
+  logic [FilterResultPorts-1:0][HOSTS-1:0] grant_host_q;
+  logic [FilterResultPorts-1:0][LineAddrWidth-1:0] grant_line_q;
+  logic [HOSTS-1:0][FilterResultPorts-1:0] grant_to_host;
+
   // PER HOST
   for (genvar host = 0; host < HOSTS; host++) begin : g_host
     ak_snoop_free_list #(
@@ -239,6 +245,8 @@ module ak_snoop_engine
         .timeout_tag      (timeout_tag),
         .timeout_set      (timeout_set),
         .timeout_line     (timeout_line),
+        .grant_valid      (grant_to_host[host]),
+        .grant_line       (grant_line_q),
         .check_line       (snoop.wb_check_line),
         .check_quarantined(wb_quarantined[host])
     );
@@ -614,6 +622,38 @@ module ak_snoop_engine
 
   assign snoop_sent    = snoop_sent_q;
   assign snoop_timeout = snoop_timeout_q;
+
+  // EXCLUSIVE GRANTS
+  // A pass that makes a host the exclusive holder of a line ends the
+  // writeback match of that host's quarantine entries for the line. The
+  // results are registered first because they come from the far side of the
+  // core. A writeback of the new copy reaches its check only after the grant
+  // has been sent to the host, many cycles later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_host_q <= '0;
+    end else begin
+      for (int port = 0; port < FilterResultPorts; port++) begin
+        for (int host = 0; host < HOSTS; host++) begin
+          grant_host_q[port][host] <= filter.result_valid[port] &&
+              filter.result[port].status == PassDone && filter.result[port].grant == GrantE &&
+              filter.result_source[port] == source_e'(host);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    grant_line_q <= filter.result_line;
+  end
+
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      for (int port = 0; port < FilterResultPorts; port++) begin
+        grant_to_host[host][port] = grant_host_q[port][host];
+      end
+    end
+  end
 
   // WRITEBACK CHECK
   logic [MaxSnoops-1:0] wb_line_hit;  // live INV of the line itself

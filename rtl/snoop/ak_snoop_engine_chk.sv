@@ -1,9 +1,10 @@
 // Assertions on the back-invalidate engine handshakes, capacity and completions.
 module ak_snoop_engine_chk
-  import ak_pkg::*;
+  import ak_pkg::*, ak_snoop_pkg::*;
 #(
     parameter  int unsigned HOSTS         = 2,
     parameter  int unsigned BACKLOG_WIDTH = 8,
+    parameter  int unsigned SET_BITS      = 12,
     localparam int unsigned SlotsPerHost  = MaxSnoops / HOSTS,
     localparam int unsigned CountWidth    = SnoopSlotWidth + 1
 ) (
@@ -23,6 +24,9 @@ module ak_snoop_engine_chk
     input logic        [EntryWidth-1:0] land_entry,
     input logic                         wb_check_live,
     input logic                         wb_check_set_answered,
+    input logic                         wb_check_valid,
+    input logic        [     HOSTS-1:0] wb_check_host,
+    input logic     [LineAddrWidth-1:0] wb_check_line,
 
     // FILTER
     input logic                            setinv_valid,
@@ -64,7 +68,20 @@ module ak_snoop_engine_chk
     input logic                                             check_held,
     input logic                                             expired_valid,
     input logic                                             expired_live,
-    input logic                                             check_live
+    input logic                                             check_live,
+
+    // QUARANTINE AND REGRANTS
+    input logic [QuarantineBoundWidth-1:0]                                quarantine_bound,
+    input logic [               HOSTS-1:0]                                tag_timeout,
+    input logic [       SnoopTagWidth-1:0]                                timeout_tag,
+    input logic                                                           timeout_set,
+    input logic [       LineAddrWidth-1:0]                                timeout_line,
+    input logic [               HOSTS-1:0]                                tag_free,
+    input logic                                                           free_late,
+    input logic [       SnoopTagWidth-1:0]                                free_tag,
+    input logic [               HOSTS-1:0][FilterResultPorts-1:0]         grant_valid,
+    input logic [   FilterResultPorts-1:0][    LineAddrWidth-1:0]         grant_line,
+    input logic [               HOSTS-1:0]                                wb_quarantined
 );
 
   localparam logic [NumHosts-1:0] BuildHosts = NumHosts'((1 << HOSTS) - 1);
@@ -319,6 +336,82 @@ module ak_snoop_engine_chk
   arrival_in_timeout_check :
   cover property (@(posedge clk) disable iff (!rst_n)
       arrival_on_check_q && expired_valid && !check_live);
+
+  // QUARANTINE AND REGRANTS
+  // The newest timeout of a host stays in the writeback check until a late
+  // answer frees its tag, an exclusive grant covers it or the host times out
+  // again. A line granted exclusively passes the check until the host's next
+  // timeout.
+  logic [HOSTS-1:0]                                           newest_q;
+  logic [HOSTS-1:0][    SnoopTagWidth-1:0]                    newest_tag_q;
+  logic [HOSTS-1:0]                                           newest_set_q;
+  logic [HOSTS-1:0][    LineAddrWidth-1:0]                    newest_line_q;
+  logic [HOSTS-1:0]                                           newest_granted;
+  logic [HOSTS-1:0][FilterResultPorts-1:0]                    regrant_q;
+  logic [HOSTS-1:0][FilterResultPorts-1:0][LineAddrWidth-1:0] regrant_line_q;
+
+  function automatic logic covers(logic set_wide, logic [LineAddrWidth-1:0] held_line,
+                                  logic [LineAddrWidth-1:0] line);
+    return held_line[SET_BITS-1:0] == line[SET_BITS-1:0] &&
+        (set_wide || held_line[LineAddrWidth-1:SET_BITS] == line[LineAddrWidth-1:SET_BITS]);
+  endfunction
+
+  always_comb begin
+    for (int host = 0; host < HOSTS; host++) begin
+      newest_granted[host] = 1'b0;
+      for (int port = 0; port < FilterResultPorts; port++) begin
+        newest_granted[host] = newest_granted[host] || (grant_valid[host][port] &&
+            covers(newest_set_q[host], newest_line_q[host], grant_line[port]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      newest_q  <= '0;
+      regrant_q <= '0;
+    end else begin
+      for (int host = 0; host < HOSTS; host++) begin
+        if (newest_granted[host] ||
+            (tag_free[host] && free_late && free_tag == newest_tag_q[host])) begin
+          newest_q[host] <= 1'b0;
+        end
+        for (int port = 0; port < FilterResultPorts; port++) begin
+          if (grant_valid[host][port]) begin
+            regrant_q[host][port]      <= 1'b1;
+            regrant_line_q[host][port] <= grant_line[port];
+          end
+        end
+        if (tag_timeout[host]) begin
+          newest_q[host]      <= quarantine_bound != '0;
+          newest_tag_q[host]  <= timeout_tag;
+          newest_set_q[host]  <= timeout_set;
+          newest_line_q[host] <= timeout_line;
+          regrant_q[host]     <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar host = 0; host < HOSTS; host++) begin : g_regrant
+    timed_out_line_quarantined :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_check_valid && wb_check_host[host] && newest_q[host] &&
+        covers(newest_set_q[host], newest_line_q[host], wb_check_line) |-> wb_quarantined[host])
+    else $error("ak_snoop_engine: writeback of host %0d passes its newest timeout", host);
+
+    for (genvar port = 0; port < FilterResultPorts; port++) begin : g_port
+      regranted_line_passes :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wb_check_valid && wb_check_host[host] && regrant_q[host][port] &&
+          wb_check_line == regrant_line_q[host][port] |-> !wb_quarantined[host])
+      else
+        $error("ak_snoop_engine: writeback of host %0d quarantined after an exclusive grant", host);
+    end
+
+    regrant_of_timed_out_line :
+    cover property (@(posedge clk) disable iff (!rst_n) newest_q[host] && newest_granted[host]);
+  end
 
   no_grant_left :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !granted_q[done.entry])

@@ -36,6 +36,10 @@ module ak_snoop_host_tags
     input logic                            timeout_set,    // INV_SET, line holds the set
     input logic [       LineAddrWidth-1:0] timeout_line,
 
+    // EXCLUSIVE GRANTS
+    input logic [FilterResultPorts-1:0] grant_valid,  // line granted E to the host
+    input logic [FilterResultPorts-1:0][LineAddrWidth-1:0] grant_line,
+
     // WRITEBACK CHECK
     input  logic [LineAddrWidth-1:0] check_line,
     output logic                     check_quarantined
@@ -61,6 +65,8 @@ module ak_snoop_host_tags
   logic       [    QUARANTINE_DEPTH-1:0][ SnoopTagWidth-1:0] held_tag_q;
   logic       [    QUARANTINE_DEPTH-1:0]                     held_set_q;
   logic       [    QUARANTINE_DEPTH-1:0][ LineAddrWidth-1:0] held_line_q;
+  logic       [    QUARANTINE_DEPTH-1:0]                     held_granted_q;  // writebacks pass
+  logic       [    QUARANTINE_DEPTH-1:0]                     granted;
   logic       [    QUARANTINE_DEPTH-1:0]                     held_match;
   logic       [QuarantineIndexWidth-1:0]                     newest_q;
   logic       [QuarantineIndexWidth-1:0]                     oldest;
@@ -92,6 +98,13 @@ module ak_snoop_host_tags
       end
     end
     return next;
+  endfunction
+
+  // An INV entry covers its line and an INV_SET entry every line of its set
+  function automatic logic covers(logic set_wide, logic [LineAddrWidth-1:0] held_line,
+                                  logic [LineAddrWidth-1:0] line);
+    return held_line[SET_BITS-1:0] == line[SET_BITS-1:0] &&
+        (set_wide || held_line[LineAddrWidth-1:SET_BITS] == line[LineAddrWidth-1:SET_BITS]);
   endfunction
 
   // FREE TAGS
@@ -233,12 +246,38 @@ module ak_snoop_host_tags
   assign arrival_entry = '{state: state_q[arrival_tag], index: index_q[arrival_tag]};
   assign held_still = held_q[held_index] && held_tag_q[held_index] == held_tag;
 
+  // REGRANTS
+  // An exclusive grant of a covered line ends the entry's writeback match,
+  // and the tag stays quarantined for a late response. An INV_SET entry
+  // keeps no list of lines, so a grant of any line of its set ends it for
+  // the whole set. The host was dropped from the set at the timeout, so an
+  // old copy of another line then meets the filter's holder check instead.
+  always_comb begin
+    for (int entry = 0; entry < QUARANTINE_DEPTH; entry++) begin
+      granted[entry] = 1'b0;
+      for (int port = 0; port < FilterResultPorts; port++) begin
+        granted[entry] = granted[entry] || (held_q[entry] && grant_valid[port] &&
+            covers(held_set_q[entry], held_line_q[entry], grant_line[port]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_granted_q <= '0;
+    end else begin
+      held_granted_q <= held_granted_q | granted;
+      if (quarantine_write) begin
+        held_granted_q[newest_q] <= 1'b0;
+      end
+    end
+  end
+
   // WRITEBACK CHECK
   for (genvar entry = 0; entry < QUARANTINE_DEPTH; entry++) begin : g_held
-    assign held_match[entry] = held_q[entry] &&
-        held_line_q[entry][SET_BITS-1:0] == check_line[SET_BITS-1:0] &&
-        (held_set_q[entry] ||
-         held_line_q[entry][LineAddrWidth-1:SET_BITS] == check_line[LineAddrWidth-1:SET_BITS]);
+    assign held_match[entry] = held_q[entry] && !held_granted_q[entry] && covers(
+        held_set_q[entry], held_line_q[entry], check_line
+    );
   end
 
   assign check_quarantined = held_match != '0;
