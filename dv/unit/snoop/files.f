@@ -2,6 +2,7 @@ rtl/pkg/ak_pkg.sv
 rtl/common/ak_ram_pkg.sv
 rtl/if/ak_snoop_if.sv
 rtl/if/ak_setinv_if.sv
+rtl/if/ak_filter_if.sv
 rtl/if/ak_bisnp_if.sv
 rtl/if/ak_birsp_if.sv
 rtl/if/ak_lbuf_wr_if.sv

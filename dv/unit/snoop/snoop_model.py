@@ -139,6 +139,7 @@ class QuarantinedTag:
     kind: int
     line: int   # the set index for INV_SET
     number: int  # count of the host's timeouts when it timed out
+    granted: bool = False  # the host was granted a covered line exclusively since
 
 
 class HostTags:
@@ -473,6 +474,16 @@ class SnoopModel:
         del self.setinvs[ident]
         return setinv
 
+    # EXCLUSIVE GRANTS
+    def exclusive_grant(self, cycle, host, line):
+        """A filter pass made host the exclusive holder of line."""
+        for held in self.tags[host].quarantined.values():
+            covered = held.line == (line & self.set_mask) if held.kind == INV_SET \
+                else held.line == line
+            if covered and not held.granted:
+                held.granted = True
+                self.note_change(host, held.kind, held.line, cycle + SETTLE_CYCLES)
+
     # WRITEBACK CHECK
     def writeback_check(self, cycle, host, line):
         """(live, quarantined, certain) for a WR_EVICT of line from host."""
@@ -504,7 +515,7 @@ class SnoopModel:
             elif target.settle_cycle is None or cycle <= target.settle_cycle \
                     or target.state == "timed_out_unlogged":
                 certain = False
-        quarantined = any(matches(held.kind, held.line)
+        quarantined = any(matches(held.kind, held.line) and not held.granted
                           for held in self.tags[host].quarantined.values())
         # A timeout not yet reported may have released any quarantined tag of the host.
         for target in self.targets_of_host(host):

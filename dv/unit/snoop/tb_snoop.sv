@@ -50,6 +50,12 @@ module tb_snoop
     output logic [    SetInvIdWidth-1:0] setinv_done_id,
     output logic [         NumHosts-1:0] setinv_done_timed_out,
 
+    // FILTER RESULTS
+    input logic [FilterResultPorts-1:0]                    result_valid,
+    input logic [FilterResultPorts-1:0][              1:0] result_grant,
+    input logic [FilterResultPorts-1:0][              1:0] result_source,
+    input logic [FilterResultPorts-1:0][LineAddrWidth-1:0] result_line,
+
     // HOST 0
     output logic                     bisnp0_valid,
     input  logic                     bisnp0_ready,
@@ -106,6 +112,7 @@ module tb_snoop
 
   ak_snoop_if snoop ();
   ak_setinv_if setinv ();
+  ak_filter_if filter ();
   ak_birsp_if birsp0 ();
   ak_birsp_if birsp1 ();
   ak_bisnp_if bisnp0 ();
@@ -171,6 +178,17 @@ module tb_snoop
   assign setinv_done_id = setinv.done_id;
   assign setinv_done_timed_out = setinv.done_timed_out;
 
+  always_comb begin
+    for (int port = 0; port < FilterResultPorts; port++) begin
+      filter.result_valid[port]  = result_valid[port];
+      filter.result[port]        = '0;
+      filter.result[port].status = PassDone;
+      filter.result[port].grant  = grant_state_e'(result_grant[port]);
+      filter.result_source[port] = source_e'(result_source[port]);
+      filter.result_line[port]   = result_line[port];
+    end
+  end
+
   // No set is held locked here. The bench's snoops do not keep the filter's
   // drain rule, so the answered check is left to the full design.
   assign setinv.held = '0;
@@ -233,6 +251,7 @@ module tb_snoop
       .cfg          (cfg),
       .snoop        (snoop),
       .setinv       (setinv),
+      .filter       (filter),
       .birsp0       (birsp0),
       .birsp1       (birsp1),
       .bisnp0       (bisnp0),

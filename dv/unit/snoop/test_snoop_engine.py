@@ -15,6 +15,9 @@ LINE_DATA_BITS = 512
 STAMP_BITS = 25
 MAX_CYCLES_DRAIN = 20000
 SIDE_BY_SIDE_MARGIN = 32  # issue and egress of four INV_SETs
+FILTER_RESULT_PORTS = 2
+GRANT_S = 1
+GRANT_E = 2
 
 
 class Knobs:
@@ -41,6 +44,7 @@ class Knobs:
         self.lbuf_ready_prob = 0.8
         self.elog_ready_prob = 1.0
         self.probe_prob = 0.5
+        self.grant_prob = 0.0         # per cycle, a filter result for a quarantined line
         self.host_masks = None        # masks to draw from instead of the default mix
         self.queue_limit = None       # offer only while fewer requests of the set wait
         for name, value in settings.items():
@@ -106,6 +110,7 @@ class SnoopBench:
         self.probe = None
         self.probe_queue = []
         self.probe_results = []
+        self.grant_queue = []       # (source, line, grant state) of filter results to drive
         self.reserved_entries = set()
         self.lines = []
         self.plan_override = None
@@ -209,7 +214,8 @@ class SnoopBench:
         dut = self.dut
         for name in ("req_valid", "req_entry", "req_hosts", "req_excl", "req_land", "req_line",
                      "land_ready", "wb_check_valid", "wb_check_host", "wb_check_line",
-                     "setinv_valid", "setinv_id", "setinv_set", "setinv_hosts", "lbuf_ready", "elog_ready"):
+                     "setinv_valid", "setinv_id", "setinv_set", "setinv_hosts", "lbuf_ready", "elog_ready",
+                     "result_valid", "result_grant", "result_source", "result_line"):
             getattr(dut, name).value = 0
         for host in range(2):
             for name in ("bisnp{}_ready", "bisnp{}_sent", "birsp{}_valid", "birsp{}_tag",
@@ -402,6 +408,35 @@ class SnoopBench:
             dut.land_ready.value = 0
         dut.lbuf_ready.value = int(random.random() < knobs.lbuf_ready_prob)
         dut.elog_ready.value = int(random.random() < knobs.elog_ready_prob)
+
+        # filter results, of which an exclusive grant ends the host's quarantine
+        # match for the line
+        if self.generate and random.random() < knobs.grant_prob:
+            host = random.randrange(self.hosts)
+            held = list(self.model.tags[host].quarantined.values())
+            if held:
+                item = random.choice(held)
+                line = item.line
+                if item.kind == INV_SET:
+                    line |= random.randrange(1 << 10) * self.filter_sets
+                source = host if random.random() < 0.8 else 1 - host
+                state = GRANT_E if random.random() < 0.8 else GRANT_S
+                self.grant_queue.append((source, line, state))
+        valid = grant = source = line = 0
+        for port in range(FILTER_RESULT_PORTS):
+            if not self.grant_queue:
+                break
+            result_source, result_line, result_grant = self.grant_queue.pop(0)
+            valid |= 1 << port
+            grant |= result_grant << (2 * port)
+            source |= result_source << (2 * port)
+            line |= result_line << (LINE_BITS * port)
+            if result_grant == GRANT_E and result_source < self.hosts:
+                self.model.exclusive_grant(now, result_source, result_line)
+        dut.result_valid.value = valid
+        dut.result_grant.value = grant
+        dut.result_source.value = source
+        dut.result_line.value = line
 
         # writeback checks
         self.probe = None
@@ -1013,12 +1048,96 @@ async def test_writeback_check(dut):
     bench = SnoopBench(dut)
     await bench.start(timeout=80, quarantine=4)
     bench.knobs = Knobs(request_prob=0.3, silent_prob=0.1, late_prob=0.7, setinv_prob=0.01,
-                        answer_delay=(5, 40), probe_prob=1.0)
+                        answer_delay=(5, 40), probe_prob=1.0, grant_prob=0.02)
     bench.lines = [bench.pick_line(1 if bench.hosts == 1 else 3) for _ in range(24)]
     bench.generate = True
     await bench.cycles(4000)
     await bench.drain()
     bench.check(bench.counts["probes"] >= 500, f"only {bench.counts['probes']} probes compared")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_grant_after_timeout(dut):
+    """An exclusive grant of a timed-out line to its host ends the quarantine match for
+    that line, or for the whole set of a timed-out INV_SET, and the tag stays quarantined."""
+    bench = SnoopBench(dut)
+    await bench.start(timeout=60, quarantine=8)
+    model = bench.model
+    bench.knobs.probe_prob = 0.0
+    silent = 0
+    other = 1
+    bench.plan_override = lambda target: [] if target.host == silent else None
+
+    async def quarantined(line):
+        bench.probe_queue.append((silent, line))
+        await bench.wait_for(lambda: not bench.probe_queue, 50, "the writeback check")
+        await bench.cycles(2)
+        return bench.probe_results[-1][2][1]
+
+    async def grant(source, line, state):
+        bench.grant_queue.append((source, line, state))
+        await bench.cycles(6)
+
+    # an INV to the silent host times out
+    line_a = bench.pick_line(1)
+    neighbour = line_a ^ bench.filter_sets
+    bench.script(hosts=1 << silent, excl=1 << silent, land=1, line=line_a)
+    await bench.wait_for(lambda: not model.requests and bench.offer is None
+                         and not bench.scripted, 1000, "the INV to time out")
+    await bench.cycles(6)
+    held = [item for item in model.tags[silent].quarantined.values() if item.kind == INV]
+    bench.check(len(held) == 1, "timed-out INV tag not quarantined")
+    bench.check(await quarantined(line_a) == 1, "timed-out line not quarantined")
+
+    # a shared grant, a grant to the other requester and one of a neighbour change nothing
+    await grant(silent, line_a, GRANT_S)
+    await grant(other, line_a, GRANT_E)
+    await grant(silent, neighbour, GRANT_E)
+    bench.check(await quarantined(line_a) == 1,
+                "timed-out line passed after a grant that left the host without it")
+
+    # the exclusive grant on the second result port ends the match of that line only
+    bench.grant_queue.append((other, neighbour, GRANT_S))
+    await grant(silent, line_a, GRANT_E)
+    bench.check(await quarantined(line_a) == 0, "regranted line still quarantined")
+    bench.log.info("INV of line %#x timed out and was granted again", line_a)
+
+    # the tag itself stays quarantined, so its late answer is discarded
+    bench.plan_override = None
+    bench.plans[silent].append(Plan(bench.cycle, held[0].tag, RSP_I, purpose="late"))
+    await bench.cycles(20)
+    bench.check(("late", "late") in bench.rsp_classes, "late answer after a regrant not late")
+
+    # a new timeout of the line is quarantined again
+    bench.plan_override = lambda target: [] if target.host == silent else None
+    bench.script(hosts=1 << silent, excl=1 << silent, land=1, line=line_a)
+    await bench.wait_for(lambda: not model.requests and bench.offer is None
+                         and not bench.scripted, 1000, "the second INV to time out")
+    await bench.cycles(6)
+    bench.check(await quarantined(line_a) == 1, "line timed out again after a regrant passed")
+
+    # an INV_SET times out, and a grant of one line of the set ends the match for the set
+    set_index = (line_a + 0x15) & (bench.filter_sets - 1)
+    line_c = set_index | (0x3C * bench.filter_sets)
+    line_d = set_index | (0x2B1 * bench.filter_sets)
+    done_before = bench.counts["setinv_done"]
+    bench.script_setinv(set_index)
+    await bench.wait_for(lambda: bench.counts["setinv_done"] == done_before + 1, 1000,
+                         "the INV_SET to time out")
+    await bench.cycles(6)
+    bench.check(await quarantined(line_c) == 1 and await quarantined(line_d) == 1,
+                "lines of a timed-out INV_SET not quarantined")
+    await grant(silent, line_c, GRANT_E)
+    bench.check(await quarantined(line_c) == 0, "regranted line of the set still quarantined")
+    bench.check(await quarantined(line_d) == 0,
+                "set of a regranted INV_SET still quarantined for another line")
+    bench.check(await quarantined(line_a) == 1, "regrant in another set released line_a")
+    bench.log.info("INV_SET of set %#x timed out and line %#x was granted again",
+                   set_index, line_c)
+
+    bench.plan_override = None
+    await bench.drain()
     bench.finish()
 
 
