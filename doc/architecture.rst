@@ -327,7 +327,7 @@ writeback's own slot otherwise. The target waits for the writeback's fill
 before it uses its slot, and a target that has passed holds its memory read
 until then. The check answers whether h has a live ``INV`` of the line, a
 live ``INV`` or ``INV_SET`` at all, a quarantined tag for the line or its
-set, and whether h has answered the ``INV_SET`` of the line's locked set. For
+set that no later exclusive grant to h has covered, and whether h has answered the ``INV_SET`` of the line's locked set. For
 the last answer the engine keeps the set, hosts and open answers of each set
 invalidation context after it is done, and the filter marks the contexts
 whose set is still locked (lock entry waiting or clearing).

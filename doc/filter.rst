@@ -18,7 +18,7 @@ Ports
 
    "``clk``, ``rst_n``", "in", "clock and synchronous reset"
    "``cfg``", "in", "``filter_way_mask`` and ``shared_way_mask`` only, taken into flops"
-   "``filter``", "``ak_filter_if.filter``", "pass ports, results, busy-way queries, ``init_done``"
+   "``filter``", "``ak_filter_if.filter``", "pass ports, results with the line and requester of each pass, busy-way queries, ``init_done``"
    "``setinv``", "``ak_setinv_if.filter``", "INV_SET request to the engine and its done"
    "``elog``", "``ak_elog_if.src``", "``ElogFilterEcc`` reports"
    "``evt_filter_corr``", "out", "one pulse per pass that corrected a way (event 8)"

@@ -585,9 +585,10 @@ Writebacks
   makes it time out.
 - Every ``WR_EVICT`` from h is checked before it can merge. Its data is
   discarded, it is answered ``CMP`` and it is logged (``ElogStaleWriteback``)
-  when h has a quarantined snoop tag for the line, or when h is neither the
-  exclusive holder in the filter nor the target of a live ``INV`` for the line
-  or a live ``INV_SET`` for its set. This catches a host whose snoop timed out.
+  when h has a quarantined snoop tag that still covers the line (see Timeouts
+  and quarantine), or when h is neither the exclusive holder in the filter nor
+  the target of a live ``INV`` for the line or a live ``INV_SET`` for its set.
+  This catches a host whose snoop timed out.
 - A ``WR_EVICT`` that passes the check looks at its line's active entry, which
   is the oldest chain entry that has not yet enqueued its response. When that
   entry waits for its filter pass (also after a refusal by a locked set), or
@@ -666,6 +667,23 @@ Timeouts and quarantine
   ``IRQ_STATUS.SNOOP_TIMEOUT`` is set.
 - A late response to a quarantined tag frees the tag, and is discarded and
   logged.
+- A quarantined tag of h covers the line of its ``INV``, or every line of
+  the set of its ``INV_SET``, in the ``WR_EVICT`` check until a filter pass
+  grants h a covered line exclusive (``GrantE``). From that pass on the tag
+  no longer covers that line, and for ``INV_SET`` it no longer covers any
+  line of the set. The tag itself stays quarantined, so a late response is
+  still discarded as late. A new timeout of h covers the line again.
+- A ``WR_EVICT`` of the copy that the timed-out snoop covered is therefore
+  discarded when it is checked before that pass. A host that keeps the host
+  obligations sends its new request for the line only after the ``CMP`` of
+  its old writeback, and the check comes before that ``CMP``, so the old copy
+  is always caught. A writeback checked after the pass cannot be told from
+  one of the new copy and is taken as the holder's.
+- After a grant in a set whose ``INV_SET`` to h is quarantined, an old copy of
+  another line of the set is caught only by the holder check, because h was
+  dropped from every way of the set at the timeout. A further uncorrectable
+  error in that set before the tag is released has such a writeback judged
+  under set invalidation, where it can be kept.
 - A quarantined tag that is never answered is released after ``QUARANTINE``
   further timeouts. While its host is not contained, a released tag is never
   used again for a snoop to that host. A late response then finds no snoop
@@ -702,9 +720,9 @@ set invalidation ahead of its own.
 
 A timed-out ``INV_SET`` poisons nothing, because the block cannot tell which
 lines of the set the host held. The host is dropped from every way of the
-set, and the tag is quarantined and the timeout logged as for ``INV``. While
-that tag is quarantined it counts as a quarantined tag for every line of the
-set in the ``WR_EVICT`` check.
+set, and the tag is quarantined and the timeout logged as for ``INV``. The
+tag covers every line of the set in the ``WR_EVICT`` check until the host is
+granted a line of the set exclusive (see Timeouts and quarantine).
 
 Host obligations
 ~~~~~~~~~~~~~~~~

@@ -22,7 +22,7 @@ loaded in reset, so nothing searches the slots for a free one.
    "``ak_snoop_engine``", "acceptance, slot table, slot release, set invalidation, done, events, writeback check of live slots"
    "``ak_snoop_resolve``", "response stage and its checks, dirty landing, arrivals, expiry read, timeout decision, resolution of one target a cycle, error log queue"
    "``ak_snoop_requests``", "request queues, one per set of target hosts, and the choice of the request that takes its slots"
-   "``ak_snoop_host_tags``", "one per host: tag table, free tags, quarantine table and its writeback check, recycling of retired tags"
+   "``ak_snoop_host_tags``", "one per host: tag table, free tags, quarantine table, its writeback check and the regrants that end it, recycling of retired tags"
    "``ak_snoop_issue``", "one per host: reverse translation stage, issue queue into egress, queue of slots waiting for ``sent``"
    "``ak_snoop_timer``", "in ``ak_snoop_resolve``: send time per slot, one slot checked a cycle"
    "``ak_snoop_free_list``", "free list loaded in reset, one take and one return a cycle"
@@ -169,6 +169,17 @@ entries behind the newest and is released (retired) by the timeout that
 writes the new entry. With ``QUARANTINE`` = 0 the tag is retired at once. A late
 response clears its entry and frees the tag.
 
+Each quarantine entry also has a granted bit, cleared when the entry is
+written. The engine registers the filter's results and picks out the passes
+that grant ``GrantE`` to a host of the build. Two cycles after such a result,
+every held entry of that host that covers the granted line has its granted
+bit set: an ``INV`` entry of the same line, or an ``INV_SET`` entry of the
+line's set. A granted entry stays quarantined for late responses but no
+longer answers the writeback check. The entry keeps no list of lines, so one
+grant in the set of an ``INV_SET`` entry ends its match for the whole set.
+The host was dropped from every way of the set at the timeout, so an old copy
+of another line of the set still fails the holder check in the tracker.
+
 Retired tags are never used again while the host is not contained. While
 ``CONTAIN`` is set for the host, a sweep returns one retired tag a cycle to
 the free list, after any tag freed by a response in that cycle. Without
@@ -206,8 +217,13 @@ for the line or a live ``INV_SET`` to the host for the line's set. A slot is
 live from the cycle its request takes it until its target is resolved. A
 request waiting in its queue holds no slot and is not live, like a snoop that
 still waits in the tracker. ``wb_check_quarantined`` is the OR over the host's
-quarantine table with the same match. Both are combinational from registered
-state and gated by ``wb_check_valid``.
+quarantine table with the same match, over the entries that are held and not
+granted. Both are combinational from registered state and gated by
+``wb_check_valid``.
+
+A grant reaches the table two cycles after its filter result. A writeback of
+the new copy cannot reach its check that early, because it follows the
+response to the granted request through egress, the host and ingress.
 
 Events
 ------
@@ -225,6 +241,7 @@ Ports
    "``cfg``", "in", "windows, ``snoop_timeout``, ``quarantine_bound``, ``contained``"
    "``snoop``", "``ak_snoop_if.engine``", "requests, done, landing, writeback check"
    "``setinv``", "``ak_setinv_if.engine``", "set invalidation from the filter"
+   "``filter``", "``ak_filter_if.engine``", "filter results with the line and requester of each pass, for exclusive grants"
    "``birsp0``, ``birsp1``", "``ak_birsp_if.engine``", "responses and arrivals from each host's ingress, ``birsp1`` unused in 1H (ready low)"
    "``bisnp0``, ``bisnp1``", "``ak_bisnp_if.engine``", "snoops to each host's egress, ``bisnp1`` idle in 1H"
    "``lbuf_wr``", "``ak_lbuf_wr_if.client``", "dirty lines into the entry's slot"
@@ -244,7 +261,12 @@ grant for that entry and a dirty done only after a write, and checks that
 egress never reports a snoop it was not given and that no queue overflows.
 It also checks that an answer arriving while its slot's timeout is compared
 stops that timeout, and covers the case where the compare found the slot
-over its timeout.
+over its timeout. For each host it keeps the newest timeout and the lines
+granted exclusive since then. A writeback check of a line covered by that
+timeout must answer quarantined until a late answer frees its tag or a grant
+covers it (``timed_out_line_quarantined``), and a check of a line granted
+since must not (``regranted_line_passes``). A cover point records a grant of
+a line that the newest timeout covers.
 ``ak_snoop_resolve_chk``, bound in the same file, requires the registers read
 for the expired slot to agree with the slot table whenever a timeout is judged.
 ``ak_snoop_requests_chk``, bound in the same file, checks that at most one
@@ -284,8 +306,8 @@ Verification
 The unit testbench is in ``dv/unit/snoop``: ``tb_snoop.sv`` wraps the engine
 with flat ports, ``snoop_model.py`` is the reference model and
 ``test_snoop_engine.py`` plays tracker, filter, egress, both hosts and their
-ingress, line buffer and error log. The jobs ``snoop-1h`` and ``snoop-2h``
-run the same fourteen tests in each build.
+ingress, line buffer, error log and the filter's results. The jobs
+``snoop-1h`` and ``snoop-2h`` run the same fifteen tests in each build.
 
 .. csv-table::
    :header: "Test", "Covers"
@@ -299,7 +321,8 @@ run the same fourteen tests in each build.
    "``test_bad_responses``", "unknown tags, reserved states, dirty data from sharers and for ``INV_SET``, error log backpressure"
    "``test_set_invalidation``", "``INV_SET`` answered, refused data, timed out, quarantined for every line of the set, late answer, set invalidations among requests"
    "``test_set_invalidations_side_by_side``", "four ``INV_SET`` live at once to a silent host, all done within one timeout of the first acceptance"
-   "``test_writeback_check``", "live and quarantined answers against the model every cycle"
+   "``test_writeback_check``", "live and quarantined answers against the model every cycle, with exclusive and shared grants of quarantined lines among them"
+   "``test_grant_after_timeout``", "an exclusive grant ends the match of a timed-out ``INV`` for its line and of a timed-out ``INV_SET`` for its set, a shared grant, a grant to the other requester or of another line does not, a late answer after the grant is still late, a new timeout matches again"
    "``test_capacity``", "64 outstanding, 32 per host in 2H, two-host request to full hosts"
    "``test_no_block_between_hosts``", "requests to a full host wait in order while the other host fills, a full queue refuses the port"
    "``test_address_translation``", "random windows, overlap of private and shared windows, wrap of the device base, host base near the top"
