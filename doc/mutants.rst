@@ -325,3 +325,7 @@ seed 1 on the committed table, recorded in its status column.
   m19, m24 and m33 with their text. They were relocated with
   ``run.py --check --relocate`` and run again with ``run.py --ids``, and
   all three are killed.
+* The exclusive grants from the filter's results to the engine's quarantine
+  table moved m20, m21, m24, m33, m34 and m35 with their text. They were
+  relocated with ``run.py --check --relocate`` and run again with
+  ``run.py --ids`` (seed 1), and all six are killed.
