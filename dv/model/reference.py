@@ -93,7 +93,7 @@ class Quarantine:
     line: int = None  # quarantined for one line, or
     set_index: int = None  # for every line of a filter set
     further: int = 0  # timeouts since
-    regranted: set = field(default_factory=set)  # lines granted exclusive to the host since
+    covering: bool = True  # until the host is granted a covered line exclusive
 
 
 @dataclass
@@ -354,16 +354,16 @@ class DcohModel:
 
     def is_quarantined(self, host, line):
         return any(
-            self._quarantine_covers(entry, host, line) and line not in entry.regranted
-            for entry in self.quarantined
+            entry.covering and self._quarantine_covers(entry, host, line) for entry in self.quarantined
         )
 
     def _regranted(self, host, line):
-        """An exclusive grant after the timeout gives the host a new copy,
-        whose writeback the quarantined tag no longer covers."""
+        """An exclusive grant of a covered line ends the writeback match of the
+        quarantined tag, for every line of an INV_SET's set too. The tag
+        itself stays quarantined."""
         for entry in self.quarantined:
             if self._quarantine_covers(entry, host, line):
-                entry.regranted.add(line)
+                entry.covering = False
 
     def _settle(self, line, state, skip=None, taker=None):
         """Apply every pending release except the one a writeback brings itself."""

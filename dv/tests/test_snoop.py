@@ -229,7 +229,7 @@ def check_model_rules():
     expect(drive.model.read_line(old.line) == (0x66, False), "writeback of the new copy kept")
     expect(not drive.model.expected_log, "writeback of the new copy not logged")
 
-    # The same after an INV_SET timeout, and the rest of the set stays quarantined
+    # The same after an INV_SET timeout, where the grant ends the match for the whole set
     drive = _Driver()
     grant = drive.request(0, spec.OP_RD_E)
     set_index = grant.line % drive.model.filter_sets
@@ -240,7 +240,9 @@ def check_model_rules():
     drive.commit(writeback)
     expect(drive.model.read_line(grant.line) == (0x77, False), "writeback of a line granted after INV_SET kept")
     other = grant.line + drive.model.filter_sets
-    expect(drive.model.is_quarantined(0, other), "other lines of the set still quarantined")
+    expect(not drive.model.is_quarantined(0, other), "other lines of the set no longer covered after the grant")
+    drive.model.snoop_timed_out(0, 11, set_index=set_index)
+    expect(drive.model.is_quarantined(0, other), "a new timeout covers the set again")
 
     # An uncached read from the exclusive holder is not snooped and sees memory
     drive = _Driver()
