@@ -13,7 +13,7 @@ covers the case. Every test named there runs in CI (``make test``).
 Later findings are in the same table. B1 to B4 come from a review of the
 registered bias answer (one added cycle between the bias cache and the
 tracker's link stage), made before its RTL was written by a reader who had only
-the specification and a one-page note of the stage. G1 to G15 are gaps found in
+the specification and a one-page note of the stage. G1 to G16 are gaps found in
 the built design by tests and probes.
 
 .. list-table::
@@ -440,3 +440,19 @@ the built design by tests and probes.
        README's known issues), ``test_gap_coherence``, and the tracker
        checker's ``merge_judged_once``, ``merge_judged_before_retire`` and
        ``merge_landed_before_step`` in every top-level run.
+   * - G16
+     - A host whose ``INV`` or ``INV_SET`` had timed out and whose tag
+       stayed quarantined was granted the line exclusive again, and its
+       later ``WR_EVICT`` of the modified line was discarded as stale, so
+       its data was lost without an error.
+     - High
+     - A filter pass that grants host h a line exclusive ends the writeback
+       match of h's quarantine entries for that line, and for the whole set
+       of an ``INV_SET`` entry. The tag stays quarantined, so a late answer
+       is still discarded. The rule and what it leaves uncaught are in the
+       Writebacks and Timeouts and quarantine sections of the
+       specification.
+     - ``test_regrant_writeback`` (three tests, both builds),
+       ``test_snoop.test_silent_snoop_poisons_waiter``,
+       ``test_snoop_engine.test_grant_after_timeout``, and the engine
+       checker's ``timed_out_line_quarantined`` and ``regranted_line_passes``.

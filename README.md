@@ -238,6 +238,17 @@ only compute parameters.
   This needs a misbehaving host and an uncorrectable filter error together,
   and one well-behaved host with one error loses no data. A second data
   slot per entry, or poisoning the line in that case, would close it.
+- A quarantined `INV_SET` tag stops covering its set at the first exclusive
+  grant of any line of the set to its host, because a quarantine entry keeps
+  no list of lines. An old copy of another line of that set is then caught
+  only by the filter's holder check. If a further uncorrectable error in the
+  same set comes before the tag is released, such a writeback is judged under
+  set invalidation and can be kept. This needs a host that never answered an
+  `INV_SET`, a later exclusive grant to it in the set and a second
+  uncorrectable error in that set.
+- The protocol models still discard every `WR_EVICT` from a host with a
+  quarantined tag for the line or set, and do not model an exclusive grant
+  that ends the match.
 - No top-level test reaches a second-place merge whose target's pass sends
   no snoop (`test_gap_writeback.test_second_place_around_pass` sends an
   `INV` to the writer in every trial), and the ports do not show which
