@@ -64,7 +64,15 @@ while {[gets $failing line] >= 0} {
   }
 }
 close $failing
-set pins [get_pins [dict values $worst]]
+# An endpoint without a hierarchy separator is a top-level port
+set pins {}
+foreach name [dict values $worst] {
+  if {[string first / $name] >= 0} {
+    lappend pins {*}[get_pins $name]
+  } else {
+    lappend pins {*}[get_ports $name]
+  }
+}
 if {[llength $pins] > 0} {
   report_checks -to $pins -path_count [llength $pins] -format full -digits 1 > $out/groups.txt
 } else {
