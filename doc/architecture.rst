@@ -350,23 +350,40 @@ judgements of one target meet in a cycle. The route judges:
 - a second place after the pass: kept if the pass snooped h. Without a live
   snoop it waits at the head of its route queue until the target has passed
   or its pass has been refused. After a refusal it lands and waits for the
-  next pass or locked-set refusal, and a landed second place keeps any later
-  first-place route from landing;
+  next pass or locked-set refusal;
 - any writer with a quarantined tag of h: stale.
 
 A first place that landed before the pass waits for it, and is kept if the
 pass shows h was the exclusive holder. The target's first locked-set refusal
-judges the waiting places under the set rule, and keeps the second when both
-wait. A place routed after that refusal waits for the next ``PassLocked``
+judges the waiting places under the set rule, and keeps the one whose data
+is in the slot when both wait. A place routed after that refusal waits for the next ``PassLocked``
 refusal instead, because a ``PassSetErr`` that has not locked the set may
 still be followed by a clean pass. A place whose host had answered the
 ``INV_SET`` at its check is left to the pass in every case. A stale place is
 answered ``CMP``, writes nothing and is logged as ``ElogStaleWriteback``,
 the route's from the writer's entry and the pass's from up to two log ports
-per result port. A stale first place clears the dirty mark unless a second
-place has landed. A stale second place that landed over kept first-place data
-poisons the line, and clears the dirty mark otherwise. A writeback that joined
-the chain is stale when its own pass reports ``requester_excl`` clear.
+per result port. A stale place whose data is in the slot clears the dirty
+mark. A writeback that joined the chain is stale when its own pass reports
+``requester_excl`` clear.
+
+The target keeps which place's data is in its slot. A place that is not
+judged at its route while the other place's data is in the slot parks: the
+route names the writer's own slot, the writer is answered ``CMP`` at its fill
+as usual, and it stays allocated, because its retirement on the response
+handshake is held back while it is parked. The target waits as for a merge
+from the park to its resume, so its pass holds the memory read. The verdict
+names the parked writer. A stale one goes to the retire queue, and the
+target resumes at once. A kept one goes to its write queue, writes its slot
+to memory and retires after the write completion, and the target drops its
+slot (the same clear as a stale place), compares its parked writer with the
+retire ports and resumes once that writer has retired. One picker
+over every entry takes a release or a resume each cycle, releases first, and
+sends it to the steps on a port of its own, where a resumed target pushes its
+held read or its next step. A host parks at most ``TRACKERS``/16 writebacks,
+counted at the route and at the release. Past that limit a place that would
+park is dropped as stale and the target's line is poisoned from then on.
+A place judged kept at its route may still land over a waiting place. That
+place is then marked lost, and if it is kept later the line is poisoned.
 
 Recalls
 ~~~~~~~

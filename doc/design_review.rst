@@ -426,7 +426,10 @@ the built design by tests and probes.
        merged data. Found by reading, a second place landing in the cycle of
        its target's pass was judged by no pass, two stale places at one pass
        logged one entry, and a target could go on before a second place's
-       data had landed.
+       data had landed. With one data slot, the owner's writeback and
+       another host's, both merged after a set error had refused the
+       target's pass while every lock entry was taken, were judged at one
+       later refusal, and the data that landed last stood.
      - High
      - Every merged writeback is judged exactly once, at its check, at the
        target's pass or at the target's locked-set refusal. A writeback
@@ -434,12 +437,15 @@ the built design by tests and probes.
        record is lost is judged under set invalidation, where the first kept
        writeback stands. Each stale place is logged. The target holds its
        memory read and its steps until every merged writer's data has
-       landed. The rules are in the Writebacks section of the specification.
-     - ``test_gap_writeback`` (both builds), of which
-       ``test_rogue_second_after_set_error_refusal`` still fails (see the
-       README's known issues), ``test_gap_coherence``, and the tracker
-       checker's ``merge_judged_once``, ``merge_judged_before_retire`` and
-       ``merge_landed_before_step`` in every top-level run.
+       landed. A place that is not judged at its route while the other
+       place's data is in the slot waits in its writer's own entry until it
+       is judged, and a kept one is written to memory by that entry before
+       the target reads the line. The rules are in the Writebacks section of
+       the specification.
+     - ``test_gap_writeback`` (both builds), ``test_gap_coherence``, and the
+       tracker checker's ``merge_judged_once``, ``merge_judged_before_retire``,
+       ``merge_landed_before_step``, ``park_no_step_while_waiting`` and
+       ``park_no_retire_while_parked`` in every top-level run.
    * - G16
      - A host whose ``INV`` or ``INV_SET`` had timed out and whose tag
        stayed quarantined was granted the line exclusive again, and its

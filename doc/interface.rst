@@ -607,9 +607,22 @@ Writebacks
   ``INV`` to h. Without a live snoop its data is written only after that
   pass, so h's snoop responses wait in ingress until then, or until the pass
   is refused. After a refusal the data is written at once and the later pass
-  judges it. If that pass sends no ``INV`` to h while the first writeback is
-  kept, the first data may be lost, so the line is poisoned. A kept
-  writeback of the second place replaces the data of the first.
+  judges it. A kept writeback of the second place replaces the data of the
+  first.
+- The data slot holds the data of one place at a time. A writeback that is
+  not judged at its check, and finds the data of the other place in the slot,
+  waits in its own tracker entry instead (it is parked) until it is judged.
+  It is answered ``CMP`` at once like any merged writeback. A parked
+  writeback found stale is discarded and logged. One found kept is written to
+  memory by its own entry, and the target drops the data in its slot and
+  reads the line from memory once that write is complete, so the kept data
+  replaces the other place's. A kept writeback whose data was replaced before
+  it was judged poisons the line.
+- A host keeps at most ``TRACKERS``/16 writebacks parked (16 at full size),
+  so half of its writeback reserve stays free for the writebacks that answer
+  a set invalidation. A writeback that would park beyond that is discarded
+  and logged as stale, and the target's line is poisoned, because either
+  data may be the owner's.
 - An uncorrectable error in a filter set loses the filter's record of the
   set, so the block cannot tell which host owns a line of it. A host answers
   ``INV_SET`` only after it has sent ``WR_EVICT`` for every modified line of
@@ -632,15 +645,15 @@ Writebacks
   Under set invalidation a writeback is kept unless the writeback in the
   other host's place of the same entry is already kept, in which case it is
   stale, so the first kept writeback stands. When one refusal judges both
-  places, the second place is kept, because its data landed last. A
-  second-place writeback found stale after its data landed over kept data of
-  the first place poisons the line.
+  places, the writeback whose data is in the slot came first and is kept,
+  and the parked one is stale.
 - A merged writeback that is not kept is stale. It keeps its ``CMP``, and its
   data is discarded and logged (``ElogStaleWriteback``). Two stale places
   found at one pass give two log entries.
 - The target does not go on (no memory read or write of its slot, no
   response) before the data of every writeback merged into it, kept or
-  stale, has been written. A writeback merges in the same cycle as its
+  stale, has been written, and before a kept parked writeback has been
+  written to memory. A writeback merges in the same cycle as its
   target's filter pass only when that pass sends an ``INV`` to h (for the
   first place, when it finds h the exclusive holder), so the target then
   also waits for h's answer.

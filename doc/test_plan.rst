@@ -157,9 +157,10 @@ Tests
    "``test_gap_writeback``", "``test_owner_writeback_after_set_error_refusal``", "1H, 2H", "the owner's ``WR_EVICT`` merges into an entry whose pass was refused by an uncorrectable error in the set while every lock entry is taken, before its ``INV_SET`` is live. Its data stands and nothing is logged stale"
    "", "``test_merged_writeback_kept_through_set_invalidation``", "1H, 2H", "the owner's writeback is swept from three cycles ahead of to four cycles after an atomic whose set has an uncorrectable error. In every trial the atomic and memory see the owner's data"
    "", "``test_owner_first_under_set_invalidation``", "2H", "both hosts have a live ``INV_SET``, the owner writes back first and the other host second. The owner's data stands and the other host is logged stale"
-   "", "``test_rogue_second_after_set_error_refusal``", "2H", "the owner and then the other host write back after a set error refusal with every lock entry taken. The owner's data stands and one stale entry names the other host (a known issue)"
+   "", "``test_rogue_second_after_set_error_refusal``", "2H", "the owner and then the other host write back after a set error refusal with every lock entry taken. The other host's data waits in its own entry, the owner's data stands and one stale entry names the other host"
    "", "``test_two_stale_places_at_one_pass``", "2H", "both hosts write back a line that neither holds while an entry waits for its pass. Memory is unchanged and each host is logged stale once"
    "", "``test_second_place_around_pass``", "2H", "the owner's second-place writeback, beside another host's first place, is swept over the cycles around its target's pass. The owner's data stands and one stale entry names the other host in every trial"
+   "", "``test_parked_writeback_written_first``", "2H", "another host's writeback lands beside an entry whose pass was refused by a set error, and the owner's writeback then waits in its own entry. Once the error is cleared the pass keeps the owner's, its entry writes it to memory before the atomic's result, the other host's data never reaches memory and one stale entry names the other host"
    "``test_regrant_writeback``", "``test_writeback_after_regrant_past_inv_timeout``, ``test_writeback_after_regrant_past_set_timeout``, ``test_old_copy_writeback_after_inv_timeout``", "1H, 2H", "host 0 never answers an ``INV`` (or the ``INV_SET`` of an uncorrectable set) from lane 1, and its tag stays quarantined. A line it is then granted with ``RD_E``, modifies and writes back keeps host 0's data with nothing logged stale, while a writeback of the copy the timed-out ``INV`` covered is discarded, answered ``CMP`` and logged stale"
    "``test_gap_registers``", "``test_quarantine_clamped_to_depth``", "1H, 2H", "``QUARANTINE`` reads back clamped to the quarantine table's depth (64 in 1H, 32 in 2H)"
    "", "``test_quarantine_late_response_after_clamp``", "1H, 2H", "with ``QUARANTINE`` written as 255, a late answer after the depth less one further timeouts is logged as late, not as an unknown tag"

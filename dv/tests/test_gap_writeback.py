@@ -23,6 +23,7 @@ BOTH_SET_INDEX = 0x7440
 ROGUE_SECOND_INDEX = 0x7480
 NOBODY_INDEX = 0x74C0
 SWEEP_INDEX = 0x7500
+PARKED_INDEX = 0x7C40
 RACE_INDEX = 0x7D00
 
 HOST_DATA = 0x5151_0000_0000_0003
@@ -488,3 +489,68 @@ class test_second_place_around_pass(WritebackTest):
             "accept": None if writeback is None else writeback.accept_cycle - clear_cycle,
             "inv": invs[0] - clear_cycle if invs else None,
         }
+
+
+# PARKED SECOND PLACE
+@for_builds("2h")
+class test_parked_writeback_written_first(WritebackTest):
+    """A rogue WR_EVICT from host 1 lands in the first place of an atomic
+    from host 1 after an error in its set refused the atomic's pass, and host
+    0, the exclusive holder, then writes the line back. Its data finds the
+    rogue data in the slot, so it waits in its own entry. The testbench
+    clears the error and the pass finds host 0 the holder: host 1's place is
+    stale and host 0's is kept, so host 0's entry writes its data to memory
+    and the atomic reads it from there. The rogue data never reaches
+    memory."""
+
+    async def body(self, env):
+        holder = env.host[0]
+        index = PARKED_INDEX
+        line = await hold_line(env, 0, address(env, 0, index), HOST_DATA)
+        await settle(env)
+        log_mark = len(env.scoreboard.seen_log)
+
+        writes = []
+        on_write = env.on_memory_write
+
+        def recording(written, data, poison):
+            if written == line:
+                writes.append((env.cycle, data, bool(poison)))
+            on_write(written, data, poison)
+
+        env.on_memory_write = recording
+
+        blocker = PassBlocker(env)
+        await blocker.lock_others()
+        target = send_target_atomic(env, index, line)
+        await refuse_pass(env, line, target)
+        await writeback_merged(env, rogue_writeback(env, 1, index, line, ROGUE_DATA), "h1's")
+        await writeback_merged(env, holder.evict(line), "h0's")
+        expect_waiting(env, target, "both writebacks merged")
+
+        inject_filter_error(env, line)
+        blocker.release()
+        await wait_target(env, target)
+        await blocker.close()
+        await settle(env)
+        del env.on_memory_write
+
+        expect_line(env, line, HOST_DATA + ATOMIC_OPERAND, "h0's data plus the atomic's operand")
+        await env.drain_log()
+        sources = [entry.source for entry in stale_entries(env, log_mark)]
+        if sources != [1]:
+            env.error(f"stale writebacks logged from sources {sources}, expected [1]")
+        env.log.info("memory writes of line %#x: %s", line,
+                     ", ".join(f"cycle {cycle} data {data:#x} poison {int(poison)}"
+                               for cycle, data, poison in writes))
+        datas = [data for _, data, _ in writes]
+        if ROGUE_DATA in datas:
+            env.error(f"h1's rogue data reached memory for line {line:#x}")
+        if HOST_DATA not in datas:
+            env.error(f"h0's parked data was never written to memory for line {line:#x}, "
+                      "so it did not wait in its own entry")
+        elif HOST_DATA + ATOMIC_OPERAND in datas and \
+                datas.index(HOST_DATA) > datas.index(HOST_DATA + ATOMIC_OPERAND):
+            env.error("h0's parked data was written after the atomic's result")
+        await take_filter_errors(env, len(BLOCK_INDEXES))
+

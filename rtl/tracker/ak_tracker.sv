@@ -45,6 +45,8 @@ module ak_tracker
   // Each host's writeback reserve is as deep as its writeback queue in
   // ingress at full size, and scales with the entry count below that.
   localparam int unsigned WritebackReserve = TRACKERS / 8;
+  localparam int unsigned ParkLimit = WritebackReserve / 2;
+  localparam int unsigned ParkCountWidth = ParkLimit > 0 ? $clog2(ParkLimit + 1) : 1;
 
   // LANE SIGNALS
   logic       [      NumLanes-1:0]                 alloc_fire;
@@ -90,6 +92,14 @@ module ak_tracker
   logic         [TRACKERS-1:0]                    entry_snoop_wait;
   logic         [TRACKERS-1:0]                    entry_merge_wait;
   logic         [TRACKERS-1:0]                    entry_merge_rejected;
+  logic         [TRACKERS-1:0]                    entry_first_in_slot;
+  logic         [TRACKERS-1:0]                    entry_second_in_slot;
+  logic         [TRACKERS-1:0]                    entry_park_wait;
+  logic         [TRACKERS-1:0]                    entry_parked;
+  logic         [TRACKERS-1:0]                    release_ready;
+  logic         [TRACKERS-1:0]                    release_kept;
+  logic         [TRACKERS-1:0]                    entry_answered;
+  logic         [TRACKERS-1:0]                    resume_ready;
   logic         [TRACKERS-1:0]                    entry_merge_first_kept;
   logic         [TRACKERS-1:0]                    entry_merge_second_kept;
   logic         [TRACKERS-1:0]                    entry_merge_set_refused;
@@ -215,7 +225,15 @@ module ak_tracker
   logic [NumLanes-1:0]                 route_kept;
   logic [NumLanes-1:0]                 route_live;
   logic [NumLanes-1:0]                 route_set_open;
+  logic [NumLanes-1:0]                 route_park;
+  logic [NumLanes-1:0]                 route_doubt;
   logic [NumLanes-1:0]                 route_poison;
+
+  // PARKED WRITEBACKS
+  logic                  park_event_valid;
+  logic [EntryWidth-1:0] park_event_entry;
+  logic                  park_event_release;
+  logic [NumLanes-1:0]   park_room;
 
   // MEMORY READS
   logic [NumMemChannels-1:0]                 read_done_valid;
@@ -355,12 +373,15 @@ module ak_tracker
       .merge_writer        (merge_writer),
       .result_merge        (result_merge),
       .merge_rejected      (entry_merge_rejected),
+      .merge_first_in_slot (entry_first_in_slot),
+      .merge_second_in_slot(entry_second_in_slot),
       .merge_first_kept    (entry_merge_first_kept),
       .merge_second_kept   (entry_merge_second_kept),
       .merge_set_refused   (entry_merge_set_refused),
       .entry_passed        (entry_passed),
       .entry_refused       (entry_pass_refused),
       .entry_snoop_hosts   (entry_snoop_hosts),
+      .park_room           (park_room),
       .read_inflight       (entry_read_inflight),
       .read_pop_valid      (read_pop_valid),
       .read_pop_entry      (read_pop_entry),
@@ -382,6 +403,8 @@ module ak_tracker
       .route_kept          (route_kept),
       .route_live          (route_live),
       .route_set_open      (route_set_open),
+      .route_park          (route_park),
+      .route_doubt         (route_doubt),
       .route_poison        (route_poison)
   );
 
@@ -448,9 +471,16 @@ module ak_tracker
       .route_kept      (route_kept),
       .route_live      (route_live),
       .route_set_open  (route_set_open),
+      .route_park      (route_park),
+      .route_doubt     (route_doubt),
       .route_poison    (route_poison),
       .fill_valid      (fill_valid),
       .fill_entry      (fill_entry),
+      .park_event_valid  (park_event_valid),
+      .park_event_entry  (park_event_entry),
+      .park_event_release(park_event_release),
+      .response_sent     (response_sent_q),
+      .response_sent_entry(response_sent_entry_q),
       .read_issue_valid(read_issue_valid),
       .read_issue_entry(read_pop_entry),
       .read_pop_valid  (read_pop_valid),
@@ -467,6 +497,14 @@ module ak_tracker
       .snoop_wait      (entry_snoop_wait),
       .merge_wait      (entry_merge_wait),
       .merge_rejected  (entry_merge_rejected),
+      .merge_first_in_slot (entry_first_in_slot),
+      .merge_second_in_slot(entry_second_in_slot),
+      .park_wait       (entry_park_wait),
+      .parked          (entry_parked),
+      .release_ready   (release_ready),
+      .release_kept    (release_kept),
+      .answered        (entry_answered),
+      .resume_ready    (resume_ready),
       .merge_first_kept (entry_merge_first_kept),
       .merge_second_kept(entry_merge_second_kept),
       .merge_set_refused(entry_merge_set_refused),
@@ -490,6 +528,22 @@ module ak_tracker
       .stale_log_entry (stale_pass_entry),
       .merge_done_valid(merge_done_valid),
       .merge_done_entry(merge_done_entry)
+  );
+
+  ak_tracker_park #(
+      .TRACKERS  (TRACKERS),
+      .PARK_LIMIT(ParkLimit)
+  ) u_park (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .route_park   (route_valid & route_park),
+      .release_ready(release_ready),
+      .resume_ready (resume_ready),
+      .entry_req    (entry_req),
+      .event_valid  (park_event_valid),
+      .event_entry  (park_event_entry),
+      .event_release(park_event_release),
+      .room         (park_room)
   );
 
   // PASSES
@@ -586,6 +640,8 @@ module ak_tracker
       .entry_claimed     (entry_claimed),
       .entry_finished    (entry_finished),
       .entry_dirty       (entry_dirty),
+      .entry_parked      (entry_parked),
+      .entry_answered    (entry_answered),
       .entry_waiter_valid(entry_waiter_valid),
       .entry_waiter      (entry_waiter),
       .entry_req         (entry_req),
@@ -634,10 +690,15 @@ module ak_tracker
       .read_done_entry (read_done_entry),
       .fill_valid      (fill_valid),
       .fill_entry      (fill_entry),
+      .park_event_valid  (park_event_valid),
+      .park_event_entry  (park_event_entry),
+      .park_event_release(park_event_release),
+      .release_kept      (release_kept),
       .entry_req       (entry_req),
       .entry_passed    (entry_passed),
       .entry_snoop_wait(entry_snoop_wait),
       .entry_merge_wait(entry_merge_wait),
+      .entry_park_wait (entry_park_wait),
       .entry_dirty     (entry_dirty),
       .entry_stale     (entry_stale),
       .entry_read_done (entry_read_done),

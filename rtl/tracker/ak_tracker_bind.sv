@@ -2,7 +2,8 @@
 bind ak_tracker ak_tracker_chk #(
     .TRACKERS         (TRACKERS),
     .HOSTS            (HOSTS),
-    .WRITEBACK_RESERVE(WritebackReserve)
+    .WRITEBACK_RESERVE(WritebackReserve),
+    .PARK_COUNT_WIDTH (ParkCountWidth)
 ) u_tracker_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -47,6 +48,15 @@ bind ak_tracker ak_tracker_chk #(
     .merge_second_taken  (u_coherence.merge_second_taken),
     .merge_first_judge   (u_coherence.first_judge),
     .merge_second_judge  (u_coherence.second_judge),
+    .entry_park_wait     (entry_park_wait),
+    .entry_parked        (entry_parked),
+    .first_parked        (u_coherence.first_parked_q),
+    .second_parked       (u_coherence.second_parked_q),
+    .park_event_valid    (park_event_valid),
+    .park_event_entry    (park_event_entry),
+    .park_event_release  (park_event_release),
+    .release_kept        (release_kept),
+    .park_count          (u_park.count_q),
     .push_valid          (push_valid),
     .push_entry          (push_entry),
     .queue_count         (u_output.u_queues.count_q),

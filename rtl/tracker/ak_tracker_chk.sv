@@ -5,6 +5,7 @@ module ak_tracker_chk
     parameter  int unsigned TRACKERS          = 256,
     parameter  int unsigned HOSTS             = NumHosts,
     parameter  int unsigned WRITEBACK_RESERVE = 32,
+    parameter  int unsigned PARK_COUNT_WIDTH  = 5,
     localparam int unsigned IndexWidth        = $clog2(TRACKERS),
     localparam int unsigned CountWidth        = EntryWidth + 1,
     localparam int unsigned BiasLists         = BiasFillBuffers + BiasLocks
@@ -62,6 +63,17 @@ module ak_tracker_chk
     input logic [     TRACKERS-1:0]                 merge_second_taken,
     input logic [     TRACKERS-1:0]                 merge_first_judge,
     input logic [     TRACKERS-1:0]                 merge_second_judge,
+
+    // PARKED WRITEBACKS
+    input logic [TRACKERS-1:0]                 entry_park_wait,
+    input logic [TRACKERS-1:0]                 entry_parked,
+    input logic [TRACKERS-1:0]                 first_parked,
+    input logic [TRACKERS-1:0]                 second_parked,
+    input logic                                park_event_valid,
+    input logic [EntryWidth-1:0]               park_event_entry,
+    input logic                                park_event_release,
+    input logic [TRACKERS-1:0]                 release_kept,
+    input logic [NumLanes-1:0][PARK_COUNT_WIDTH-1:0] park_count,
 
     // QUEUES
     input logic [NumPushPorts-1:0]                 push_valid,
@@ -844,10 +856,32 @@ module ak_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       done_valid |-> snoop_out_q[IndexWidth'(done.entry)]);
 
+  // A kept parked writeback is written while its target may still snoop the
+  // line. That write comes before the target's memory read and its own
+  // write, and data from the snoop lands in the target's slot, so it wins.
+  logic [TRACKERS-1:0] parked_write_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parked_write_q <= '0;
+    end else begin
+      if (park_event_valid && park_event_release &&
+          release_kept[IndexWidth'(park_event_entry)]) begin
+        parked_write_q[IndexWidth'(park_event_entry)] <= 1'b1;
+      end
+      for (int port = 0; port < NumRetirePorts; port++) begin
+        if (retire_valid[port]) begin
+          parked_write_q[IndexWidth'(retire_entry[port])] <= 1'b0;
+        end
+      end
+    end
+  end
+
   for (genvar channel = 0; channel < NumMemChannels; channel++) begin : g_held_line
     no_write_while_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        write_valid[channel] && write_ready[channel] |-> !line_held(write_line[channel]));
+        write_valid[channel] && write_ready[channel] &&
+        !parked_write_q[IndexWidth'(write_entry[channel])] |-> !line_held(write_line[channel]));
   end
 
   for (genvar host = 0; host < NumHosts; host++) begin : g_snoop_cap
@@ -944,5 +978,67 @@ module ak_tracker_chk
     else $error("ak_tracker: merge done for entry %0d with a merged writer still to fill",
                 merge_done_entry[port]);
   end
+
+  // PARKED WRITEBACKS
+  // A parked writer retires only after it is released, a target that waits
+  // for a kept parked writer takes a step only when it resumes, and a host
+  // never parks more writebacks than half its reserve. Pushes are
+  // registered, so they are compared with the flags of the cycle before.
+  logic [TRACKERS-1:0] park_block_q;
+  logic                push_while_parked;
+  logic                retire_while_parked;
+  logic                two_parked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_block_q <= '0;
+    end else begin
+      park_block_q <= entry_park_wait;
+      if (park_event_valid && !park_event_release) begin
+        park_block_q[IndexWidth'(park_event_entry)] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    push_while_parked = 1'b0;
+    for (int port = 0; port < NumPushPorts; port++) begin
+      push_while_parked = push_while_parked ||
+          (push_valid[port] && park_block_q[IndexWidth'(push_entry[port])]);
+    end
+    retire_while_parked = 1'b0;
+    for (int port = 0; port < NumRetirePorts; port++) begin
+      retire_while_parked = retire_while_parked ||
+          (retire_valid[port] && entry_parked[IndexWidth'(retire_entry[port])]);
+    end
+    two_parked = (first_parked & second_parked) != '0;
+  end
+
+  park_no_step_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) !push_while_parked)
+  else $error("ak_tracker: an entry takes a step while it waits for a parked writeback");
+
+  park_no_retire_while_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) !retire_while_parked)
+  else $error("ak_tracker: a parked writeback retires before it is released");
+
+  park_one_place :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_parked)
+  else $error("ak_tracker: both merge places of an entry are parked");
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_park
+    park_within_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        park_count[lane] <= PARK_COUNT_WIDTH'(WRITEBACK_RESERVE / 2))
+    else $error("ak_tracker: host %0d parks more writebacks than half its reserve", lane);
+  end
+
+  park_kept_released :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      park_event_valid && park_event_release && release_kept[IndexWidth'(park_event_entry)]);
+
+  park_stale_released :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      park_event_valid && park_event_release && !release_kept[IndexWidth'(park_event_entry)]);
 
 endmodule

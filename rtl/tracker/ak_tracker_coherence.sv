@@ -52,10 +52,19 @@ module ak_tracker_coherence
     input logic [NumLanes-1:0]                 route_kept,
     input logic [NumLanes-1:0]                 route_live,    // a snoop of the writer was live
     input logic [NumLanes-1:0]                 route_set_open,  // may be judged at a locked refusal
+    input logic [NumLanes-1:0]                 route_park,
+    input logic [NumLanes-1:0]                 route_doubt,
     input logic [NumLanes-1:0]                 route_poison,
 
     input logic [NumLanes-1:0]                 fill_valid,
     input logic [NumLanes-1:0][EntryWidth-1:0] fill_entry,
+
+    // PARKED WRITEBACKS
+    input logic                  park_event_valid,
+    input logic [EntryWidth-1:0] park_event_entry,
+    input logic                  park_event_release,  // the writer, else the target
+    input logic [NumLanes-1:0]                 response_sent,
+    input logic [NumLanes-1:0][EntryWidth-1:0] response_sent_entry,
 
     // READS
     input logic [NumMemChannels-1:0]                 read_issue_valid,
@@ -80,6 +89,14 @@ module ak_tracker_coherence
     output logic [TRACKERS-1:0]                snoop_wait,
     output logic [TRACKERS-1:0]                merge_wait,
     output logic [TRACKERS-1:0]                merge_rejected,
+    output logic [TRACKERS-1:0]                merge_first_in_slot,
+    output logic [TRACKERS-1:0]                merge_second_in_slot,
+    output logic [TRACKERS-1:0]                park_wait,      // the target waits for a parked writer
+    output logic [TRACKERS-1:0]                parked,         // the writer's data waits in its slot
+    output logic [TRACKERS-1:0]                release_ready,
+    output logic [TRACKERS-1:0]                release_kept,
+    output logic [TRACKERS-1:0]                answered,  // a parked writer's answer is sent
+    output logic [TRACKERS-1:0]                resume_ready,
     output logic [TRACKERS-1:0]                merge_first_kept,
     output logic [TRACKERS-1:0]                merge_second_kept,
     output logic [TRACKERS-1:0]                merge_set_refused,  // a pass met a locked set
@@ -116,7 +133,6 @@ module ak_tracker_coherence
   // target's pass, the second place by its own route after that pass.
   logic [TRACKERS-1:0]                 merge_taken_q;
   logic [TRACKERS-1:0]                 merge_second_taken;
-  logic [TRACKERS-1:0]                 merge_second_landed;
   logic [TRACKERS-1:0]                 merge_second_early;  // landed before the pass, no live snoop
   logic [TRACKERS-1:0][EntryWidth-1:0] merge_second_writer;
   logic [TRACKERS-1:0][1:0]            merge_pending;  // merged writers not yet filled
@@ -127,6 +143,20 @@ module ak_tracker_coherence
   logic [TRACKERS-1:0]                 first_set_open;   // the writer had not answered the INV_SET
   logic [TRACKERS-1:0]                 second_set_open;
   logic [TRACKERS-1:0]                 set_refused_q;
+  logic [TRACKERS-1:0]                 first_parked_q;   // the place waits in its writer's slot
+  logic [TRACKERS-1:0]                 second_parked_q;
+  logic [TRACKERS-1:0]                 first_slot_q;     // the slot holds the place's data
+  logic [TRACKERS-1:0]                 second_slot_q;
+  logic [TRACKERS-1:0]                 first_lost_q;     // overwritten before it was judged
+  logic [TRACKERS-1:0]                 second_lost_q;
+  logic [TRACKERS-1:0]                 park_wait_q;
+  logic [TRACKERS-1:0]                 park_ready_q;     // the kept parked writer has retired
+  logic [TRACKERS-1:0][EntryWidth-1:0] park_writer;
+  logic [TRACKERS-1:0]                 doubt_q;          // a place was dropped for want of room
+  logic [TRACKERS-1:0]                 parked_q;         // writer side
+  logic [TRACKERS-1:0]                 release_q;
+  logic [TRACKERS-1:0]                 release_kept_q;
+  logic [TRACKERS-1:0]                 answered_q;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
   logic [TRACKERS-1:0]                 first_judge;      // a place is judged in this cycle
   logic [TRACKERS-1:0]                 second_judge;
@@ -166,6 +196,8 @@ module ak_tracker_coherence
   logic [NumLanes-1:0]                 route_kept_q;
   logic [NumLanes-1:0]                 route_live_q;
   logic [NumLanes-1:0]                 route_set_open_q;
+  logic [NumLanes-1:0]                 route_park_q;
+  logic [NumLanes-1:0]                 route_doubt_q;
   logic [NumLanes-1:0]                 route_poison_q;
   logic [TRACKERS-1:0]                 dirty_q;
   logic [TRACKERS-1:0]                 line_poison_q;
@@ -181,6 +213,9 @@ module ak_tracker_coherence
   logic [FilterResultPorts-1:0]                 second_kept_staged_q;
   logic [FilterResultPorts-1:0]                 second_judged_staged_q;
   logic [FilterResultPorts-1:0][EntryWidth-1:0] verdict_entry_q;
+  logic [FilterResultPorts-1:0]                 park_kept_staged_q;
+  logic [FilterResultPorts-1:0]                 park_stale_staged_q;
+  logic [FilterResultPorts-1:0][EntryWidth-1:0] park_writer_q;
   logic [TRACKERS-1:0]                          merge_rejected_q;
 
   // Writer fills, counted one cycle later
@@ -216,6 +251,8 @@ module ak_tracker_coherence
       .route_kept         (route_kept),
       .route_live         (route_live),
       .route_set_open     (route_set_open),
+      .route_park         (route_park),
+      .route_doubt        (route_doubt),
       .route_poison       (route_poison),
       .fill_valid         (fill_valid),
       .fill_entry         (fill_entry),
@@ -223,7 +260,6 @@ module ak_tracker_coherence
       .merge_host         (merge_host),
       .merged_writer      (merged_writer),
       .merge_second_writer(merge_second_writer),
-      .merge_second_landed(merge_second_landed),
       .merge_second_early (merge_second_early),
       .merge_routed       (merge_routed),
       .merge_bad          (merge_bad),
@@ -232,6 +268,12 @@ module ak_tracker_coherence
       .merge_set_refused  (set_refused_q),
       .first_set_open     (first_set_open),
       .second_set_open    (second_set_open),
+      .first_parked       (first_parked_q),
+      .second_parked      (second_parked_q),
+      .first_in_slot      (first_slot_q),
+      .second_in_slot     (second_slot_q),
+      .first_lost         (first_lost_q),
+      .second_lost        (second_lost_q),
       .check_live_q       (check_live_q),
       .merge_pending      (merge_pending),
       .merged             (merged),
@@ -253,6 +295,8 @@ module ak_tracker_coherence
       .route_kept_q       (route_kept_q),
       .route_live_q       (route_live_q),
       .route_set_open_q   (route_set_open_q),
+      .route_park_q       (route_park_q),
+      .route_doubt_q      (route_doubt_q),
       .route_poison_q     (route_poison_q),
       .reject_staged_q    (reject_staged_q),
       .verdict_staged_q   (verdict_staged_q),
@@ -262,6 +306,9 @@ module ak_tracker_coherence
       .second_kept_staged_q  (second_kept_staged_q),
       .second_judged_staged_q(second_judged_staged_q),
       .verdict_entry_q    (verdict_entry_q),
+      .park_kept_staged_q (park_kept_staged_q),
+      .park_stale_staged_q(park_stale_staged_q),
+      .park_writer_q      (park_writer_q),
       .fill_merged_q      (fill_merged_q),
       .fill_target_q      (fill_target_q),
       .result_reject      (result_reject),
@@ -331,6 +378,20 @@ module ak_tracker_coherence
     logic                         route_land_now;
     logic                         route_second_now;
     logic                         second_land_now;
+    logic                         first_land_now;
+    logic                         route_park_now;
+    logic                         route_doubt_hit;
+    logic                         route_writer_park;
+    logic                         park_kept_now;
+    logic                         park_stale_now;
+    logic         [EntryWidth-1:0] park_writer_now;
+    logic                         release_now;
+    logic                         release_kept_now;
+    logic                         event_hit;
+    logic                         resume_hit;
+    logic                         park_retire_now;
+    logic                         place_parked;
+    logic                         answer_hit;
     logic                         route_stale_now;
     logic                         route_kept_now;
     logic                         route_open_now;
@@ -400,6 +461,32 @@ module ak_tracker_coherence
       first_drop_now    = 1'b0;
       second_kept_now   = 1'b0;
       second_judged_now = 1'b0;
+      park_kept_now    = 1'b0;
+      park_stale_now   = 1'b0;
+      park_writer_now  = '0;
+      release_now      = 1'b0;
+      release_kept_now = 1'b0;
+      for (int port = 0; port < FilterResultPorts; port++) begin
+        if (verdict_entry_q[port] == EntryWidth'(entry)) begin
+          park_kept_now   = park_kept_now || park_kept_staged_q[port];
+          park_stale_now  = park_stale_now || park_stale_staged_q[port];
+          park_writer_now = park_writer_q[port];
+        end
+        if ((park_kept_staged_q[port] || park_stale_staged_q[port]) &&
+            park_writer_q[port] == EntryWidth'(entry)) begin
+          release_now      = 1'b1;
+          release_kept_now = park_kept_staged_q[port];
+        end
+      end
+
+      event_hit  = park_event_valid && park_event_entry == EntryWidth'(entry);
+      answer_hit = 1'b0;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        answer_hit = answer_hit ||
+            (response_sent[lane] && response_sent_entry[lane] == EntryWidth'(entry));
+      end
+      resume_hit = event_hit && !park_event_release;
+
       for (int port = 0; port < FilterResultPorts; port++) begin
         if (verdict_entry_q[port] == EntryWidth'(entry)) begin
           reject_now        = reject_now || reject_staged_q[port];
@@ -442,6 +529,9 @@ module ak_tracker_coherence
       end
 
       route_target_hit   = 1'b0;
+      route_park_now     = 1'b0;
+      route_doubt_hit    = 1'b0;
+      route_writer_park  = 1'b0;
       route_land_now     = 1'b0;
       route_second_now   = 1'b0;
       route_stale_now    = 1'b0;
@@ -456,6 +546,7 @@ module ak_tracker_coherence
         if (route_staged_q[lane] && route_merge_q[lane] &&
             route_target_q[lane] == EntryWidth'(entry)) begin
           route_target_hit = 1'b1;
+          route_park_now   = route_park_q[lane];
           route_land_now   = route_land_q[lane];
           route_second_now = route_second_q[lane];
           route_stale_now  = route_stale_q[lane];
@@ -468,8 +559,13 @@ module ak_tracker_coherence
             route_target_q[lane] == EntryWidth'(entry)) begin
           second_route_own = 1'b1;
         end
+        if (route_staged_q[lane] && route_doubt_q[lane] &&
+            route_target_q[lane] == EntryWidth'(entry)) begin
+          route_doubt_hit = 1'b1;
+        end
         if (route_staged_q[lane] && route_writer_q[lane] == EntryWidth'(entry)) begin
           route_writer_hit   = 1'b1;
+          route_writer_park  = route_park_q[lane];
           route_writer_stale = route_stale_q[lane];
           route_writer_live  = route_live_q[lane];
         end
@@ -477,7 +573,16 @@ module ak_tracker_coherence
 
       // A second place that lands beside a failed first place keeps its data.
       second_land_now = route_target_hit && route_second_now && route_land_now;
-      reject_kept     = reject_now && !second_land_now;
+      first_land_now  = route_target_hit && !route_second_now && route_land_now;
+      reject_kept     = reject_now && !second_land_now && !first_land_now;
+      place_parked    = first_parked_q[entry] || second_parked_q[entry] ||
+          (route_target_hit && route_park_now);
+
+      park_retire_now = 1'b0;
+      for (int port = 0; port < NUM_RETIRE; port++) begin
+        park_retire_now = park_retire_now ||
+            (retire_valid[port] && retire_entry[port] == park_writer[entry]);
+      end
 
       merge_done_hit = 1'b0;
       for (int port = 0; port < NumMergePorts; port++) begin
@@ -489,7 +594,8 @@ module ak_tracker_coherence
       // slot. The entry's own flags decide it, so no select over every entry
       // feeds this write.
       hold_read_now = read_needed[entry] &&
-          (merge_wait_q[entry] || merge_hit || second_hit || result_merge_now) && !merge_done_hit;
+          (((merge_wait_q[entry] || merge_hit || second_hit || result_merge_now) && !merge_done_hit) ||
+           (park_wait_q[entry] && !resume_hit) || park_kept_now || park_stale_now || place_parked);
 
       merge_fills = '0;
       for (int lane = 0; lane < NumLanes; lane++) begin
@@ -519,10 +625,26 @@ module ak_tracker_coherence
     assign first_staged[entry] = merge_hit;
     assign second_staged[entry] = second_hit;
     assign first_host[entry] = merge_hit ? merge_host_now : merge_host[entry];
-    assign dirty[entry] = !reject_kept && (dirty_q[entry] || (route_target_hit && route_land_now));
-    assign line_poison[entry] = doubt_poison_now || (!reject_kept &&
+    assign dirty[entry] = doubt_q[entry] || route_doubt_hit ||
+        (!reject_kept && (dirty_q[entry] || (route_target_hit && route_land_now)));
+    assign line_poison[entry] = doubt_q[entry] || route_doubt_hit || doubt_poison_now || (!reject_kept &&
         ((route_target_hit && route_land_now) ? route_poison_now : line_poison_q[entry]));
-    assign merge_rejected[entry] = merge_rejected_q[entry] || verdict_now || second_land_now;
+    assign merge_rejected[entry] = merge_rejected_q[entry] || verdict_now;
+    assign merge_first_in_slot[entry] = first_land_now ||
+        (first_slot_q[entry] && !reject_kept && !second_land_now);
+    assign merge_second_in_slot[entry] = second_land_now ||
+        (second_slot_q[entry] && !reject_kept && !first_land_now);
+
+    // Parked writebacks
+    // A target with a parked place waits from its route to its resume,
+    // so its pass never reads memory before the verdict is known.
+    assign park_wait[entry]     = park_wait_q[entry] || park_kept_now || park_stale_now ||
+        place_parked;
+    assign parked[entry]        = parked_q[entry] || (route_writer_hit && route_writer_park);
+    assign release_ready[entry] = release_q[entry] && answered_q[entry];
+    assign answered[entry]      = answered_q[entry];
+    assign release_kept[entry]  = release_kept_q[entry];
+    assign resume_ready[entry]  = park_wait_q[entry] && park_ready_q[entry] && !merge_wait_q[entry];
     assign merge_first_kept[entry] = merge_confirmed[entry] || first_kept_now ||
         (route_target_hit && !route_second_now && route_kept_now);
     assign merge_second_kept[entry] = merge_second_kept_q[entry] || second_kept_now ||
@@ -572,7 +694,19 @@ module ak_tracker_coherence
         merge_wait_q[entry]        <= 1'b0;
         merge_taken_q[entry]       <= 1'b0;
         merge_second_taken[entry]  <= 1'b0;
-        merge_second_landed[entry] <= 1'b0;
+        first_parked_q[entry]      <= 1'b0;
+        second_parked_q[entry]     <= 1'b0;
+        first_slot_q[entry]        <= 1'b0;
+        second_slot_q[entry]       <= 1'b0;
+        first_lost_q[entry]        <= 1'b0;
+        second_lost_q[entry]       <= 1'b0;
+        park_wait_q[entry]         <= 1'b0;
+        park_ready_q[entry]        <= 1'b0;
+        doubt_q[entry]             <= 1'b0;
+        parked_q[entry]            <= 1'b0;
+        release_q[entry]           <= 1'b0;
+        release_kept_q[entry]      <= 1'b0;
+        answered_q[entry]          <= 1'b0;
         merge_second_early[entry]  <= 1'b0;
         pass_refused[entry]        <= 1'b0;
         merge_pending[entry]       <= '0;
@@ -601,7 +735,19 @@ module ak_tracker_coherence
         merge_wait_q[entry]        <= 1'b0;
         merge_taken_q[entry]       <= 1'b0;
         merge_second_taken[entry]  <= 1'b0;
-        merge_second_landed[entry] <= 1'b0;
+        first_parked_q[entry]      <= 1'b0;
+        second_parked_q[entry]     <= 1'b0;
+        first_slot_q[entry]        <= 1'b0;
+        second_slot_q[entry]       <= 1'b0;
+        first_lost_q[entry]        <= 1'b0;
+        second_lost_q[entry]       <= 1'b0;
+        park_wait_q[entry]         <= 1'b0;
+        park_ready_q[entry]        <= 1'b0;
+        doubt_q[entry]             <= 1'b0;
+        parked_q[entry]            <= 1'b0;
+        release_q[entry]           <= 1'b0;
+        release_kept_q[entry]      <= 1'b0;
+        answered_q[entry]          <= 1'b0;
         merge_second_early[entry]  <= 1'b0;
         pass_refused[entry]        <= 1'b0;
         merge_pending[entry]       <= '0;
@@ -655,8 +801,6 @@ module ak_tracker_coherence
           dirty_q[entry] <= 1'b1;
         end
         if (second_land_now) begin
-          merge_second_landed[entry] <= 1'b1;
-          merge_rejected_q[entry]    <= 1'b1;
           merge_second_early[entry]  <= !route_kept_now;
           merge_second_kept_q[entry] <= route_kept_now;
           second_set_open[entry]     <= route_open_now;
@@ -664,6 +808,61 @@ module ak_tracker_coherence
         if (route_writer_hit) begin
           dropped_q[entry]    <= route_writer_stale;
           check_live_q[entry] <= route_writer_live;
+        end
+
+        // PARKED PLACES
+        // Only one place of a target can park, because a place parks only
+        // while the other's data is in the slot.
+        if (first_land_now) begin
+          first_slot_q[entry]  <= 1'b1;
+          second_slot_q[entry] <= 1'b0;
+          if (second_slot_q[entry] && merge_second_early[entry]) begin
+            second_lost_q[entry] <= 1'b1;
+          end
+        end else if (second_land_now) begin
+          first_slot_q[entry]  <= 1'b0;
+          second_slot_q[entry] <= 1'b1;
+          if (first_slot_q[entry] && !merge_confirmed[entry]) begin
+            first_lost_q[entry] <= 1'b1;
+          end
+        end else if (reject_kept) begin
+          first_slot_q[entry]  <= 1'b0;
+          second_slot_q[entry] <= 1'b0;
+        end
+        if (route_target_hit && route_park_now) begin
+          first_parked_q[entry]  <= !route_second_now;
+          second_parked_q[entry] <= route_second_now;
+        end else if (park_kept_now || park_stale_now) begin
+          first_parked_q[entry]  <= 1'b0;
+          second_parked_q[entry] <= 1'b0;
+        end
+        if (route_doubt_hit) begin
+          doubt_q[entry] <= 1'b1;
+        end
+        if (park_kept_now || park_stale_now) begin
+          park_wait_q[entry]  <= 1'b1;
+          park_ready_q[entry] <= park_stale_now;
+        end else if (resume_hit) begin
+          park_wait_q[entry]  <= 1'b0;
+          park_ready_q[entry] <= 1'b0;
+        end else if (park_wait_q[entry] && park_retire_now) begin
+          park_ready_q[entry] <= 1'b1;
+        end
+
+        // Writer side
+        if (route_writer_hit && route_writer_park) begin
+          parked_q[entry] <= 1'b1;
+        end else if (event_hit && park_event_release) begin
+          parked_q[entry] <= 1'b0;
+        end
+        if (parked_q[entry] && answer_hit) begin
+          answered_q[entry] <= 1'b1;
+        end
+        if (release_now) begin
+          release_q[entry]      <= 1'b1;
+          release_kept_q[entry] <= release_kept_now;
+        end else if (event_hit && park_event_release) begin
+          release_q[entry] <= 1'b0;
         end
         if (reject_kept) begin
           dirty_q[entry] <= 1'b0;
@@ -718,8 +917,11 @@ module ak_tracker_coherence
           merged[entry] <= 1'b1;
         end
 
-        if (merge_done_hit) begin
+        if (((resume_hit && !merge_wait[entry]) || (merge_done_hit && !park_wait[entry])) &&
+            !(result_hit && hold_read_now)) begin
           read_held[entry] <= 1'b0;
+        end
+        if (merge_done_hit) begin
           if (!merge_hit && !second_hit) begin
             merge_wait_q[entry] <= 1'b0;
           end
@@ -759,6 +961,9 @@ module ak_tracker_coherence
       end
       if (second_hit) begin
         merge_second_writer[entry] <= second_writer_now;
+      end
+      if (park_kept_now) begin
+        park_writer[entry] <= park_writer_now;
       end
       if (writer_hit) begin
         merged_into[entry] <= writer_target_now;

@@ -33,6 +33,8 @@ module ak_tracker_merge_stage
     input logic [NumLanes-1:0]                 route_kept,
     input logic [NumLanes-1:0]                 route_live,    // a snoop of the writer was live
     input logic [NumLanes-1:0]                 route_set_open,
+    input logic [NumLanes-1:0]                 route_park,
+    input logic [NumLanes-1:0]                 route_doubt,
     input logic [NumLanes-1:0]                 route_poison,
 
     input logic [NumLanes-1:0]                 fill_valid,
@@ -43,7 +45,6 @@ module ak_tracker_merge_stage
     input logic [TRACKERS-1:0][HostWidth-1:0]            merge_host,
     input logic [TRACKERS-1:0][EntryWidth-1:0]           merged_writer,
     input logic [TRACKERS-1:0][EntryWidth-1:0]           merge_second_writer,
-    input logic [TRACKERS-1:0]                           merge_second_landed,
     input logic [TRACKERS-1:0]                           merge_second_early,
     input logic [TRACKERS-1:0]                           merge_routed,
     input logic [TRACKERS-1:0]                           merge_bad,
@@ -52,6 +53,12 @@ module ak_tracker_merge_stage
     input logic [TRACKERS-1:0]                           merge_set_refused,
     input logic [TRACKERS-1:0]                           first_set_open,
     input logic [TRACKERS-1:0]                           second_set_open,
+    input logic [TRACKERS-1:0]                           first_parked,
+    input logic [TRACKERS-1:0]                           second_parked,
+    input logic [TRACKERS-1:0]                           first_in_slot,
+    input logic [TRACKERS-1:0]                           second_in_slot,
+    input logic [TRACKERS-1:0]                           first_lost,  // overwritten before judged
+    input logic [TRACKERS-1:0]                           second_lost,
     input logic [TRACKERS-1:0]                           check_live_q,
     input logic [TRACKERS-1:0][1:0]                      merge_pending,
     input logic [TRACKERS-1:0]                           merged,
@@ -76,6 +83,8 @@ module ak_tracker_merge_stage
     output logic [NumLanes-1:0]                 route_kept_q,
     output logic [NumLanes-1:0]                 route_live_q,
     output logic [NumLanes-1:0]                 route_set_open_q,
+    output logic [NumLanes-1:0]                 route_park_q,
+    output logic [NumLanes-1:0]                 route_doubt_q,
     output logic [NumLanes-1:0]                 route_poison_q,
 
     output logic [FilterResultPorts-1:0]                 reject_staged_q,
@@ -86,6 +95,9 @@ module ak_tracker_merge_stage
     output logic [FilterResultPorts-1:0]                 second_kept_staged_q,
     output logic [FilterResultPorts-1:0]                 second_judged_staged_q,
     output logic [FilterResultPorts-1:0][EntryWidth-1:0] verdict_entry_q,
+    output logic [FilterResultPorts-1:0]                 park_kept_staged_q,
+    output logic [FilterResultPorts-1:0]                 park_stale_staged_q,
+    output logic [FilterResultPorts-1:0][EntryWidth-1:0] park_writer_q,
 
     output logic [NumLanes-1:0]                 fill_merged_q,
     output logic [NumLanes-1:0][EntryWidth-1:0] fill_target_q,
@@ -107,6 +119,9 @@ module ak_tracker_merge_stage
   logic [FilterResultPorts-1:0]        result_first_drop;
   logic [FilterResultPorts-1:0]        result_second_kept;
   logic [FilterResultPorts-1:0]        result_second_judged;
+  logic [FilterResultPorts-1:0]        result_park_stale;
+  logic [FilterResultPorts-1:0]        park_kept_result;
+  logic [FilterResultPorts-1:0][EntryWidth-1:0] result_park_writer;
   logic [NumLanes-1:0]                 fill_merged;
   logic [NumLanes-1:0][EntryWidth-1:0] fill_target;
   logic [NumLanes-1:0]                 fill_last;
@@ -122,15 +137,16 @@ module ak_tracker_merge_stage
   //
   // The first refusal by a locked set judges the waiting places under set
   // invalidation, because the retried pass finds the set empty. The first
-  // kept place stands. A second place that is waiting has landed after the
-  // first, so when both wait the second stands. A place routed after that
-  // refusal is judged so at the next refusal by a locked set, not by a set
-  // error, which may still clear. A place whose host had answered the
-  // INV_SET at its check is left to the pass.
+  // kept place stands, and when both wait the one whose data is in the slot
+  // is the first. A place routed after that refusal is judged so at the next
+  // refusal by a locked set, not by a set error, which may still clear. A
+  // place whose host had answered the INV_SET at its check is left to the
+  // pass.
   //
-  // A stale second place whose data landed over kept data of the first
-  // poisons the line, because that data may be lost. Otherwise a stale place
-  // leaves the slot to memory unless the other place's data is kept.
+  // A stale place whose data is in the slot leaves the slot to memory. A
+  // kept parked place does too, and its writer writes it to memory before
+  // the target reads. A kept place whose data was overwritten before it was
+  // judged poisons the line.
   always_comb begin
     for (int port = 0; port < FilterResultPorts; port++) begin
       logic [IndexWidth-1:0] target;
@@ -142,7 +158,6 @@ module ak_tracker_merge_stage
       logic                  routed;
       logic                  bad;
       logic                  confirmed;
-      logic                  landed;
       logic                  early;
       logic                  second_kept;
       logic                  live;
@@ -156,8 +171,17 @@ module ak_tracker_merge_stage
       logic                  snooped;
       logic                  first_wait;
       logic                  first_stale;
-      logic                  first_held;
+      logic                  first_kept;
+      logic                  second_pending;
       logic                  second_stale;
+      logic                  second_kept_now;
+      logic                  first_park;
+      logic                  second_park;
+      logic                  first_slot;
+      logic                  second_slot;
+      logic                  first_gone;
+      logic                  second_gone;
+      logic                  park_kept;
       target        = IndexWidth'(result[port].entry);
       taken         = merge_taken_q[target];
       host          = merge_host[target];
@@ -166,12 +190,17 @@ module ak_tracker_merge_stage
       routed        = merge_routed[target];
       bad           = merge_bad[target];
       confirmed     = merge_confirmed[target];
-      landed        = merge_second_landed[target];
       early         = merge_second_early[target];
       second_kept   = merge_second_kept[target];
       live          = check_live_q[target];
       first_open    = first_set_open[target];
       second_open   = second_set_open[target];
+      first_park    = first_parked[target];
+      second_park   = second_parked[target];
+      first_slot    = first_in_slot[target];
+      second_slot   = second_in_slot[target];
+      first_gone    = first_lost[target];
+      second_gone   = second_lost[target];
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (merge_staged_q[lane] && merge_target_q[lane] == result[port].entry) begin
           if (merge_second_q[lane]) begin
@@ -189,10 +218,21 @@ module ak_tracker_merge_stage
             bad        = route_stale_q[lane];
             confirmed  = route_kept_q[lane];
             first_open = route_set_open_q[lane];
+            first_park = route_park_q[lane];
+            if (route_land_q[lane]) begin
+              first_slot  = 1'b1;
+              second_slot = 1'b0;
+              second_gone = second_gone || early;
+            end
           end else if (route_land_q[lane]) begin
-            landed      = 1'b1;
             early       = !route_kept_q[lane];
             second_kept = route_kept_q[lane];
+            second_open = route_set_open_q[lane];
+            second_slot = 1'b1;
+            first_gone  = first_gone || (first_slot && !confirmed);
+            first_slot  = 1'b0;
+          end else if (route_park_q[lane]) begin
+            second_park = 1'b1;
             second_open = route_set_open_q[lane];
           end
         end
@@ -210,24 +250,33 @@ module ak_tracker_merge_stage
       snooped       = result[port].status == PassDone && result[port].snoop_hosts[other];
       first_wait    = taken && routed && !bad && !confirmed;
 
+      second_pending = early || second_park;
+
       first_stale  = first_wait && ((result_done[port] && !exclusive) ||
           (first_locked && (early || second_kept)));
-      second_stale = early && ((result_done[port] && !snooped) || (second_locked && confirmed));
-      first_held   = confirmed || (result_done[port] && first_wait && exclusive);
-
-      result_first_kept[port] = first_wait &&
+      first_kept   = first_wait &&
           ((result_done[port] && exclusive) || (first_locked && !early && !second_kept));
+      second_stale = second_pending && ((result_done[port] && !snooped) ||
+          (second_locked && (confirmed || first_kept)));
+      second_kept_now = second_pending && (result_done[port] || second_locked) && !second_stale;
+      park_kept = (first_park && first_kept) || (second_park && second_kept_now);
+
+      result_first_kept[port]    = first_kept;
       result_first_drop[port]    = first_stale;
-      result_second_judged[port] = early && (result_done[port] || second_locked);
-      result_second_kept[port]   = result_second_judged[port] && !second_stale;
+      result_second_judged[port] = second_pending && (result_done[port] || second_locked);
+      result_second_kept[port]   = second_kept_now;
+      park_kept_result[port]     = park_kept;
+      result_park_stale[port]    = (first_park && first_stale) || (second_park && second_stale);
+      result_park_writer[port]   = first_park ? writer : second_writer;
 
       stale_log_valid[port]                   = first_stale;
       stale_log_entry[port]                   = writer;
       stale_log_valid[FilterResultPorts+port] = second_stale;
       stale_log_entry[FilterResultPorts+port] = second_writer;
 
-      result_poison[port] = second_stale && first_held;
-      result_reject[port] = (first_stale && !landed) || (second_stale && !first_held);
+      result_poison[port] = (first_kept && first_gone) || (second_kept_now && second_gone);
+      result_reject[port] = (first_stale && first_slot) || (second_stale && second_slot) ||
+          park_kept;
       result_verdict[port] = result_done[port] && taken && !exclusive && !routed;
       result_own_stale[port] = result_stale[port] && !live;
     end
@@ -282,6 +331,8 @@ module ak_tracker_merge_stage
   // registered before the per-entry writes too, and forwarded like a route.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      park_kept_staged_q     <= '0;
+      park_stale_staged_q    <= '0;
       reject_staged_q        <= '0;
       verdict_staged_q       <= '0;
       doubt_staged_q         <= '0;
@@ -290,6 +341,8 @@ module ak_tracker_merge_stage
       second_kept_staged_q   <= '0;
       second_judged_staged_q <= '0;
     end else begin
+      park_kept_staged_q     <= park_kept_result;
+      park_stale_staged_q    <= result_park_stale;
       reject_staged_q        <= result_reject;
       verdict_staged_q       <= result_verdict;
       doubt_staged_q         <= result_poison;
@@ -303,6 +356,7 @@ module ak_tracker_merge_stage
   always_ff @(posedge clk) begin
     for (int port = 0; port < FilterResultPorts; port++) begin
       verdict_entry_q[port] <= result[port].entry;
+      park_writer_q[port]   <= result_park_writer[port];
     end
   end
 
@@ -328,6 +382,8 @@ module ak_tracker_merge_stage
     route_kept_q     <= route_kept;
     route_live_q     <= route_live;
     route_set_open_q <= route_set_open;
+    route_park_q     <= route_park;
+    route_doubt_q    <= route_doubt;
     route_poison_q   <= route_poison;
   end
 

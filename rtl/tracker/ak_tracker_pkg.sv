@@ -41,9 +41,10 @@ package ak_tracker_pkg;
   localparam int unsigned NumHeadPorts = NumLanes + NumRetirePorts;  // new heads and wake-ups
   localparam int unsigned NumMergePorts = NumLanes;  // one writeback route per lane
 
-  // Steps after the pass: results, engine done, merged writebacks, reads and fills
+  // Steps after the pass: results, engine done, merged writebacks, reads,
+  // fills and parked writebacks
   localparam int unsigned NumStepPorts =
-      FilterResultPorts + 1 + NumMergePorts + NumMemChannels + NumLanes;
+      FilterResultPorts + 1 + NumMergePorts + NumMemChannels + NumLanes + 1;
 
   // Resource queue pushes: link and wake events, the steps, writes and atomics
   localparam int unsigned NumSchedPushPorts = NumHeadPorts + NumMemChannels + 1;

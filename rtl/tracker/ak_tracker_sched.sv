@@ -43,6 +43,8 @@ module ak_tracker_sched
     input logic       [TRACKERS-1:0]                 entry_claimed,
     input logic       [TRACKERS-1:0]                 entry_finished,
     input logic       [TRACKERS-1:0]                 entry_dirty,
+    input logic       [TRACKERS-1:0]                 entry_parked,    // answered, held for its verdict
+    input logic       [TRACKERS-1:0]                 entry_answered,  // a released writer's answer is sent
     input logic       [TRACKERS-1:0]                 entry_waiter_valid,
     input logic       [TRACKERS-1:0][EntryWidth-1:0] entry_waiter,
     input alloc_req_t [TRACKERS-1:0]                 entry_req,
@@ -271,7 +273,7 @@ module ak_tracker_sched
       if (req.op == TrkAtomic && !req.poison) begin
         push_valid_d[PortWrite+channel] = write_done_valid[channel] && entry_head[IndexWidth'(entry)];
         push_queue_d[PortWrite+channel] = QueueWidth'(QueueRetire);
-      end else if (is_internal(req.op)) begin
+      end else if (is_internal(req.op) || entry_answered[IndexWidth'(entry)]) begin
         push_valid_d[PortWrite+channel] = write_done_valid[channel];
         push_queue_d[PortWrite+channel] = QueueWidth'(QueueRetire);
       end else begin
@@ -313,12 +315,14 @@ module ak_tracker_sched
 
   // RETIREMENT
   // Responses retire on their handshake, finished atomics and internal
-  // entries through the retire queue or the cascade.
+  // entries through the retire queue or the cascade. A parked writeback
+  // stays after its answer until it is released.
   assign retire_queue_pop = retire_queue_valid;
 
   always_comb begin
     for (int port = 0; port < NumLanes; port++) begin
-      retire_valid[port] = response_fire[port];
+      retire_valid[port] = response_fire[port] &&
+          !entry_parked[IndexWidth'(response_entry[port])];
       retire_entry[port] = response_entry[port];
     end
     retire_valid[RetireQueuePort] = retire_queue_valid;

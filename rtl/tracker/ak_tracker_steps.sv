@@ -31,11 +31,17 @@ module ak_tracker_steps
     input logic [NumLanes-1:0]                 fill_valid,
     input logic [NumLanes-1:0][EntryWidth-1:0] fill_entry,
 
+    input logic                   park_event_valid,
+    input logic [ EntryWidth-1:0] park_event_entry,
+    input logic                   park_event_release,  // the writer, else the target
+    input logic [  TRACKERS-1:0]  release_kept,  // the released writer was kept
+
     // ENTRY STATE
     input alloc_req_t [TRACKERS-1:0] entry_req,
     input logic       [TRACKERS-1:0] entry_passed,
     input logic       [TRACKERS-1:0] entry_snoop_wait,
     input logic       [TRACKERS-1:0] entry_merge_wait,
+    input logic       [TRACKERS-1:0] entry_park_wait,
     input logic       [TRACKERS-1:0] entry_dirty,
     input logic       [TRACKERS-1:0] entry_stale,
     input logic       [TRACKERS-1:0] entry_read_done,
@@ -64,6 +70,7 @@ module ak_tracker_steps
   localparam int unsigned PortMerge = PortDone + 1;
   localparam int unsigned PortRead = PortMerge + NumMergePorts;
   localparam int unsigned PortFill = PortRead + NumMemChannels;
+  localparam int unsigned PortPark = PortFill + NumLanes;
 
   function automatic logic [QueueWidth-1:0] read_queue(logic [LineAddrWidth-1:0] line);
     return channel_of(line) ? QueueWidth'(QueueRead1) : QueueWidth'(QueueRead0);
@@ -128,6 +135,20 @@ module ak_tracker_steps
     return hit;
   endfunction
 
+  // A target with a parked place waits as for a merge until it resumes.
+  function automatic logic waiting(logic [EntryWidth-1:0] entry);
+    logic resumed;
+    resumed = park_event_valid && !park_event_release && park_event_entry == entry;
+    return (entry_merge_wait[IndexWidth'(entry)] && !merge_now(entry)) ||
+        (entry_park_wait[IndexWidth'(entry)] && !resumed);
+  endfunction
+
+  function automatic logic parking(logic [EntryWidth-1:0] entry);
+    logic resumed;
+    resumed = park_event_valid && !park_event_release && park_event_entry == entry;
+    return entry_park_wait[IndexWidth'(entry)] && !resumed;
+  endfunction
+
   logic [FilterResultPorts-1:0]                    read_hold;  // read waits for a merged writeback
   logic [NumStepPorts-1:0]                      push_valid_d;
   logic [NumStepPorts-1:0][     QueueWidth-1:0] push_queue_d;
@@ -161,13 +182,13 @@ module ak_tracker_steps
       filled  = !needs_fill(req.op) || entry_fill_done[IndexWidth'(entry)] || fill_now(entry);
       push_entry_d[PortResult+port] = entry;
       read_hold[port] = result_done[port] && needs_read(req.op, req.poison) &&
-          ((entry_merge_wait[IndexWidth'(entry)] && !merge_now(entry)) || result_merge[port]);
+          (waiting(entry) || result_merge[port]);
       if (needs_read(req.op, req.poison)) begin
         push_valid_d[PortResult+port] = result_done[port] && !read_hold[port];
         push_queue_d[PortResult+port] = read_queue(req.line);
       end else begin
         push_valid_d[PortResult+port] = result_done[port] && !snooped && filled &&
-            (!entry_merge_wait[IndexWidth'(entry)] || merge_now(entry)) && !result_merge[port];
+            !waiting(entry) && !result_merge[port];
         push_queue_d[PortResult+port] = step_queue(
             req,
             entry_dirty[IndexWidth'(entry)] && !result_reject[port],
@@ -200,7 +221,7 @@ module ak_tracker_steps
       filled  = !needs_fill(req.op) || entry_fill_done[IndexWidth'(entry)] || fill_now(entry);
       push_entry_d[PortDone] = entry;
       push_valid_d[PortDone] = done_valid && entry_passed[IndexWidth'(entry)] && read_ok &&
-          filled && (!entry_merge_wait[IndexWidth'(entry)] || merge_now(entry));
+          filled && !waiting(entry);
       push_queue_d[PortDone] = step_queue(
           req,
           entry_dirty[IndexWidth'(entry)] || (done.timed_out && !done_write),
@@ -221,10 +242,10 @@ module ak_tracker_steps
       filled  = !needs_fill(req.op) || entry_fill_done[IndexWidth'(entry)] || fill_now(entry);
       push_entry_d[PortMerge+port] = entry;
       if (entry_read_held[IndexWidth'(entry)]) begin
-        push_valid_d[PortMerge+port] = merge_done_valid[port];
+        push_valid_d[PortMerge+port] = merge_done_valid[port] && !parking(entry);
         push_queue_d[PortMerge+port] = read_queue(req.line);
       end else begin
-        push_valid_d[PortMerge+port] = merge_done_valid[port] &&
+        push_valid_d[PortMerge+port] = merge_done_valid[port] && !parking(entry) &&
             entry_passed[IndexWidth'(entry)] && !entry_snoop_wait[IndexWidth'(entry)] &&
             read_ok && filled;
         push_queue_d[PortMerge+port] =
@@ -243,7 +264,7 @@ module ak_tracker_steps
       push_entry_d[PortRead+channel] = entry;
       push_valid_d[PortRead+channel] = read_done_valid[channel] &&
           entry_passed[IndexWidth'(entry)] && !entry_snoop_wait[IndexWidth'(entry)] &&
-          !entry_merge_wait[IndexWidth'(entry)] && filled;
+          !entry_merge_wait[IndexWidth'(entry)] && !entry_park_wait[IndexWidth'(entry)] && filled;
       push_queue_d[PortRead+channel] =
           step_queue(req, entry_dirty[IndexWidth'(entry)], entry_stale[IndexWidth'(entry)]);
     end
@@ -264,8 +285,40 @@ module ak_tracker_steps
       end else begin
         push_valid_d[PortFill+lane] = fill_valid[lane] && entry_passed[IndexWidth'(entry)] &&
             !entry_snoop_wait[IndexWidth'(entry)] && !entry_merge_wait[IndexWidth'(entry)] &&
-            read_ok;
+            !entry_park_wait[IndexWidth'(entry)] && read_ok;
         push_queue_d[PortFill+lane] =
+            step_queue(req, entry_dirty[IndexWidth'(entry)], entry_stale[IndexWidth'(entry)]);
+      end
+    end
+
+    // PARKED WRITEBACKS
+    // A released writer was answered at its fill. It writes its data when
+    // it was kept and retires at once otherwise. A resumed target goes on as
+    // after its last merge.
+    begin
+      logic [EntryWidth-1:0] entry;
+      alloc_req_t            req;
+      logic                  read_ok;
+      logic                  filled;
+      logic                  merging;  // a merge staged with the resume finishes it instead
+      entry   = park_event_entry;
+      merging = entry_merge_wait[IndexWidth'(entry)] && !merge_now(entry);
+      req     = entry_req[IndexWidth'(entry)];
+      read_ok = !needs_read(req.op, req.poison) || entry_read_done[IndexWidth'(entry)] ||
+          read_now(entry);
+      filled  = !needs_fill(req.op) || entry_fill_done[IndexWidth'(entry)] || fill_now(entry);
+      push_entry_d[PortPark] = entry;
+      if (park_event_release) begin
+        push_valid_d[PortPark] = park_event_valid;
+        push_queue_d[PortPark] = release_kept[IndexWidth'(entry)] ? write_queue(req.line) :
+            QueueWidth'(QueueRetire);
+      end else if (entry_read_held[IndexWidth'(entry)]) begin
+        push_valid_d[PortPark] = park_event_valid && !merging;
+        push_queue_d[PortPark] = read_queue(req.line);
+      end else begin
+        push_valid_d[PortPark] = park_event_valid && !merging && entry_passed[IndexWidth'(entry)] &&
+            !entry_snoop_wait[IndexWidth'(entry)] && read_ok && filled;
+        push_queue_d[PortPark] =
             step_queue(req, entry_dirty[IndexWidth'(entry)], entry_stale[IndexWidth'(entry)]);
       end
     end

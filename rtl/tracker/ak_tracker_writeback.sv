@@ -41,13 +41,16 @@ module ak_tracker_writeback
     output logic [FilterResultPorts-1:0]        result_merge,  // the port's target merges now
 
     // ROUTE STAGE
-    input logic [TRACKERS-1:0]                merge_rejected,
+    input logic [TRACKERS-1:0]                merge_rejected,   // the pass failed the first place
+    input logic [TRACKERS-1:0]                merge_first_in_slot,  // the slot holds that place's data
+    input logic [TRACKERS-1:0]                merge_second_in_slot,
     input logic [TRACKERS-1:0]                merge_first_kept,
     input logic [TRACKERS-1:0]                merge_second_kept,
     input logic [TRACKERS-1:0]                merge_set_refused,  // refused by a locked set
     input logic [TRACKERS-1:0]                entry_passed,
     input logic [TRACKERS-1:0]                entry_refused,
     input logic [TRACKERS-1:0][NumHosts-1:0]  entry_snoop_hosts,
+    input logic [NumLanes-1:0]                park_room,
     input logic [TRACKERS-1:0]                read_inflight,
     input logic [NumMemChannels-1:0]                 read_pop_valid,
     input logic [NumMemChannels-1:0][EntryWidth-1:0] read_pop_entry,
@@ -71,6 +74,8 @@ module ak_tracker_writeback
     output logic [NumLanes-1:0]                 route_kept,    // judged and kept at the route
     output logic [NumLanes-1:0]                 route_live,
     output logic [NumLanes-1:0]                 route_set_open,  // may be judged at a locked refusal
+    output logic [NumLanes-1:0]                 route_park,    // data waits in the writer's slot
+    output logic [NumLanes-1:0]                 route_doubt,   // no room to park: dropped, line poisoned
     output logic [NumLanes-1:0]                 route_poison
 );
 
@@ -391,6 +396,12 @@ module ak_tracker_writeback
   // had answered the INV_SET of the locked set at its check sent everything
   // it held before the answer, so the pass judges it in every case.
   //
+  // A place not judged at its route parks when the slot holds the other
+  // place's data: its data waits in the writer's own slot until the place
+  // is judged, and a kept one is written to memory by the writer. A host
+  // whose park limit is reached drops the writeback instead and poisons the
+  // target's line, because either data may be the owner's.
+  //
   // A route waits out a pass result of its target, so that it is judged
   // either before the pass or after it. Lane 1 waits while lane 0 routes to
   // the same target, so the two places are never judged in one cycle.
@@ -406,6 +417,10 @@ module ak_tracker_writeback
       logic                  other_kept;
       logic                  judged;
       logic                  land;
+      logic                  pending;
+      logic                  occupied;
+      logic                  park;
+      logic                  doubt;
       logic                  slot_free;
       logic                  decided;
       logic                  result_hit;
@@ -440,6 +455,12 @@ module ak_tracker_writeback
         result_hit = result_hit || (result_valid[port] && result[port].entry == slot_owner);
       end
       land = head_route[lane].merge && !head_route[lane].target_write && !quarantined && !rejected;
+      occupied = head_route[lane].second ? merge_first_in_slot[IndexWidth'(slot_owner)] :
+          merge_second_in_slot[IndexWidth'(slot_owner)];
+      pending = land && !judged;
+      park    = pending && occupied && park_room[lane];
+      doubt   = pending && occupied && !park_room[lane];
+      land    = land && !park && !doubt;
       slot_free = !read_inflight[IndexWidth'(slot_owner)];
       for (int channel = 0; channel < NumMemChannels; channel++) begin
         if (read_pop_valid[channel] && read_pop_entry[channel] == slot_owner) begin
@@ -452,13 +473,15 @@ module ak_tracker_writeback
       route_writer[lane] = head_route[lane].writer;
       route_target[lane] = slot_owner;
       route_slot[lane]   = land ? slot_owner : head_route[lane].writer;
-      route_merge[lane]  = head_route[lane].merge && (!head_route[lane].second || land);
+      route_merge[lane]  = head_route[lane].merge && (!head_route[lane].second || land || park);
       route_second[lane] = head_route[lane].second;
       route_land[lane]   = land;
-      route_stale[lane]  = quarantined || rejected;
+      route_stale[lane]  = quarantined || rejected || doubt;
       route_kept[lane]   = head_route[lane].merge && !quarantined && !rejected && judged;
       route_live[lane]   = live && !quarantined;
       route_set_open[lane] = !answered;
+      route_park[lane]   = park;
+      route_doubt[lane]  = doubt;
       route_poison[lane] = head_route[lane].poison;
     end
 

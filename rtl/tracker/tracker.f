@@ -6,6 +6,7 @@ rtl/tracker/ak_tracker_entries.sv
 rtl/tracker/ak_tracker_merge_stage.sv
 rtl/tracker/ak_tracker_coherence.sv
 rtl/tracker/ak_tracker_writeback.sv
+rtl/tracker/ak_tracker_park.sv
 rtl/tracker/ak_tracker_pass.sv
 rtl/tracker/ak_tracker_sched.sv
 rtl/tracker/ak_tracker_steps.sv

@@ -1,0 +1,111 @@
+// Parked writebacks: the release and resume picker and the per-host park limit.
+module ak_tracker_park
+  import ak_pkg::*, ak_tracker_pkg::*;
+#(
+    parameter int unsigned TRACKERS   = 256,
+    parameter int unsigned PARK_LIMIT = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // PARK ROUTES
+    input logic [NumLanes-1:0] route_park,  // a writeback of the lane's host parks now
+
+    // CANDIDATES
+    input logic       [TRACKERS-1:0] release_ready,  // judged writer with its data in its slot
+    input logic       [TRACKERS-1:0] resume_ready,   // target whose parked writer has retired
+    input alloc_req_t [TRACKERS-1:0] entry_req,
+
+    // EVENT
+    output logic                  event_valid,
+    output logic [EntryWidth-1:0] event_entry,
+    output logic                  event_release,  // a writer is released, else a target resumes
+
+    output logic [NumLanes-1:0] room  // the lane's host may park one more writeback
+);
+
+  localparam int unsigned CountWidth = PARK_LIMIT > 0 ? $clog2(PARK_LIMIT + 1) : 1;
+
+  // PICKER
+  // Releases go first, because a target resumes only after its writer has
+  // written and retired. The event in flight is masked, because its flags
+  // clear one cycle after it leaves.
+  logic [TRACKERS-1:0]   in_flight;
+  logic                  pick_valid;
+  logic [EntryWidth-1:0] pick_entry;
+  logic                  pick_release;
+
+  always_comb begin
+    in_flight = '0;
+    if (event_valid) begin
+      in_flight[event_entry[$clog2(TRACKERS)-1:0]] = 1'b1;
+    end
+  end
+
+  // The lowest candidate is isolated with x & -x and encoded with an OR
+  // tree, which keeps both at log depth over the entries.
+  always_comb begin
+    logic [TRACKERS-1:0] releases;
+    logic [TRACKERS-1:0] resumes;
+    logic [TRACKERS-1:0] candidates;
+    logic [TRACKERS-1:0] lowest;
+    releases     = release_ready & ~in_flight;
+    resumes      = resume_ready & ~in_flight;
+    pick_release = releases != '0;
+    candidates   = pick_release ? releases : resumes;
+    lowest       = candidates & (~candidates + 1'b1);
+    pick_valid   = candidates != '0;
+    pick_entry   = '0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (lowest[entry]) begin
+        pick_entry = pick_entry | EntryWidth'(entry);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_valid <= 1'b0;
+    end else begin
+      event_valid <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_entry   <= pick_entry;
+    event_release <= pick_release;
+  end
+
+  // PARK LIMIT
+  // A host keeps at most PARK_LIMIT writebacks parked, so its writeback
+  // reserve always has entries left for the writebacks that answer a set
+  // invalidation.
+  logic [NumLanes-1:0][CountWidth-1:0] count_q;
+  logic [NumLanes-1:0]                 room_q;
+  logic [NumLanes-1:0]                 freed;
+
+  always_comb begin
+    freed = '0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      freed[lane] = event_valid && event_release &&
+          entry_req[$clog2(TRACKERS)'(event_entry)].source == source_e'(lane);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      room_q  <= '0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        logic [CountWidth-1:0] next;
+        next = count_q[lane] + CountWidth'(route_park[lane]) - CountWidth'(freed[lane]);
+        count_q[lane] <= next;
+        room_q[lane]  <= next < CountWidth'(PARK_LIMIT);
+      end
+    end
+  end
+
+  assign room = room_q;
+
+endmodule

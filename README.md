@@ -228,16 +228,12 @@ only compute parameters.
   may have counted within one window reach the threshold, because it cannot
   see when a flip starts. The exact threshold, window and detector capacity
   are checked by the directed tests of `test_page_bias` only.
-- `test_gap_writeback.test_rogue_second_after_set_error_refusal[2h]`: when
-  a target's filter pass is refused by an uncorrectable error in its set
-  while all four set lock entries are taken, the owner's `WR_EVICT` and a
-  `WR_EVICT` from a host that does not hold the line can both merge before
-  the set is locked. The entry has one data slot, so when the later lock
-  refusal judges both places the data that landed last stands, and the
-  owner's writeback is logged stale if the other host's landed after it.
-  This needs a misbehaving host and an uncorrectable filter error together,
-  and one well-behaved host with one error loses no data. A second data
-  slot per entry, or poisoning the line in that case, would close it.
+- No test reaches a host's limit of parked writebacks (16 at full size), past
+  which a writeback that would park is dropped and its target's line
+  poisoned, nor a writeback judged kept after a writeback kept at its check
+  replaced its data, which also poisons the line. Both need a host that
+  writes back lines it does not own, and the first also 17 such lines
+  waiting at once in sets with uncorrectable errors.
 - A quarantined `INV_SET` tag stops covering its set at the first exclusive
   grant of any line of the set to its host, because a quarantine entry keeps
   no list of lines. An old copy of another line of that set is then caught
