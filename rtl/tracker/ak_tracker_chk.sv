@@ -1009,7 +1009,9 @@ module ak_tracker_chk
     retire_while_parked = 1'b0;
     for (int port = 0; port < NumRetirePorts; port++) begin
       retire_while_parked = retire_while_parked ||
-          (retire_valid[port] && entry_parked[IndexWidth'(retire_entry[port])]);
+          (retire_valid[port] && entry_parked[IndexWidth'(retire_entry[port])]) ||
+          (retire_valid[port] && port != RetireQueuePort &&
+           parked_write_q[IndexWidth'(retire_entry[port])]);
     end
     two_parked = (first_parked & second_parked) != '0;
   end
@@ -1018,9 +1020,10 @@ module ak_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) !push_while_parked)
   else $error("ak_tracker: an entry takes a step while it waits for a parked writeback");
 
+  // Its target watches the retire queue alone for it.
   park_no_retire_while_parked :
   assert property (@(posedge clk) disable iff (!rst_n) !retire_while_parked)
-  else $error("ak_tracker: a parked writeback retires before it is released");
+  else $error("ak_tracker: a parked writeback retires before its release or past the retire queue");
 
   park_one_place :
   assert property (@(posedge clk) disable iff (!rst_n) !two_parked)

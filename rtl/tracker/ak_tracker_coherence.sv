@@ -578,11 +578,9 @@ module ak_tracker_coherence
       place_parked    = first_parked_q[entry] || second_parked_q[entry] ||
           (route_target_hit && route_park_now);
 
-      park_retire_now = 1'b0;
-      for (int port = 0; port < NUM_RETIRE; port++) begin
-        park_retire_now = park_retire_now ||
-            (retire_valid[port] && retire_entry[port] == park_writer[entry]);
-      end
+      // A parked writer always retires through the retire queue.
+      park_retire_now = retire_valid[RetireQueuePort] &&
+          retire_entry[RetireQueuePort] == park_writer[entry];
 
       merge_done_hit = 1'b0;
       for (int port = 0; port < NumMergePorts; port++) begin

@@ -28,39 +28,34 @@ module ak_tracker_park
 
   // PICKER
   // Releases go first, because a target resumes only after its writer has
-  // written and retired. The event in flight is masked, because its flags
-  // clear one cycle after it leaves.
-  logic [TRACKERS-1:0]   in_flight;
+  // written and retired. An event clears its flags one cycle after it
+  // leaves, so the picker rests in that cycle instead of masking the entry.
+  function automatic logic [EntryWidth-1:0] lowest_entry(logic [TRACKERS-1:0] candidates);
+    logic [TRACKERS-1:0]   below;  // a candidate at a lower index
+    logic [TRACKERS-1:0]   lowest;
+    logic [EntryWidth-1:0] index;
+    below = candidates << 1;
+    for (int shift = 1; shift < TRACKERS; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    lowest = candidates & ~below;
+    index  = '0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (lowest[entry]) begin
+        index = index | EntryWidth'(entry);
+      end
+    end
+    return index;
+  endfunction
+
   logic                  pick_valid;
   logic [EntryWidth-1:0] pick_entry;
   logic                  pick_release;
 
   always_comb begin
-    in_flight = '0;
-    if (event_valid) begin
-      in_flight[event_entry[$clog2(TRACKERS)-1:0]] = 1'b1;
-    end
-  end
-
-  // The lowest candidate is isolated with x & -x and encoded with an OR
-  // tree, which keeps both at log depth over the entries.
-  always_comb begin
-    logic [TRACKERS-1:0] releases;
-    logic [TRACKERS-1:0] resumes;
-    logic [TRACKERS-1:0] candidates;
-    logic [TRACKERS-1:0] lowest;
-    releases     = release_ready & ~in_flight;
-    resumes      = resume_ready & ~in_flight;
-    pick_release = releases != '0;
-    candidates   = pick_release ? releases : resumes;
-    lowest       = candidates & (~candidates + 1'b1);
-    pick_valid   = candidates != '0;
-    pick_entry   = '0;
-    for (int entry = 0; entry < TRACKERS; entry++) begin
-      if (lowest[entry]) begin
-        pick_entry = pick_entry | EntryWidth'(entry);
-      end
-    end
+    pick_release = release_ready != '0;
+    pick_valid   = !event_valid && (pick_release || resume_ready != '0);
+    pick_entry   = pick_release ? lowest_entry(release_ready) : lowest_entry(resume_ready);
   end
 
   always_ff @(posedge clk) begin
