@@ -501,6 +501,47 @@ The release RTL passed ``make lint``, ``make elab`` and the tests for bad input 
 at both sizes, and for ordering, atomics, smoke, acceptance and the coherent random mix at full
 size, with seed 1.
 
+Tracker on its own
+~~~~~~~~~~~~~~~~~~
+
+The tracker now parks a merged writeback in its writer's entry while the other merge place's data
+is in the target's slot. We synthesized the tracker on its own before and after that change, with
+the script of ``make synth`` (``tools/synth.py``) and its constraints, libraries, macros and effort,
+and four threads. The design list held the package, the common and interface lists and the tracker
+list, and the unit ran as top ``ak_tracker`` with ``TRACKERS=256`` and ``HOSTS=2``. The port delays
+of the constraints apply to the unit's ports. Two failing endpoints of the tracker are interface
+outputs, which are top-level ports of the unit, and the group report could not look them up. Both
+runs used a copy of the script that takes such an endpoint as a port, as the script now does
+itself. The before column holds the RTL ahead of the change, the after column the RTL that landed.
+
+=====================  ========  ========
+Tracker                Before    After
+=====================  ========  ========
+Cells                  694,763   740,523
+Registers              59,452    64,647
+Area (um2)             89,745    95,043
+Worst slack (ps)       -425.1    -375.9
+Total negative (ps)    -597,691  -668,137
+Failing endpoints      3,004     2,867
+Failing groups         27        42
+Estimated slack (ps)   -156      -124
+=====================  ========  ========
+
+Every failing path in both runs starts at an input port of the unit, 2,627 of the 3,004 before at
+the filter's result valid. Inside the full design that signal comes from a register of the filter,
+so these figures compare the two RTL versions and do not predict the full runs. The change adds
+21 flags per entry (the parked places, which place's data is in the slot, the waits for a parked
+writer and the writer's own state), hence the 5,195 registers.
+
+The first version of the change gave -635.7 ps worst slack. The verdict of a parked place at a
+pass then held the target's memory read in the same cycle, so every entry's read hold hung on the
+select of the target's merge flags. A target now waits from the moment a place parks until it
+resumes, which needs only the entry's own flags. The picker of releases and resumes was a chain
+over the 256 entries with the entry in flight masked, and missed by 170.4 ps from its own output.
+It now isolates the lowest candidate through a prefix OR, encodes it with an OR tree and rests in
+the cycle after each pick instead of masking. No path between the tracker's own registers fails
+in the last run.
+
 Repeatable figures
 ------------------
 

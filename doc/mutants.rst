@@ -329,3 +329,7 @@ seed 1 on the committed table, recorded in its status column.
   table moved m20, m21, m24, m33, m34 and m35 with their text. They were
   relocated with ``run.py --check --relocate`` and run again with
   ``run.py --ids`` (seed 1), and all six are killed.
+* The parked writebacks' hold on retirement moved m36 with its text. It was
+  relocated with ``run.py --check --relocate`` and run again with
+  ``run.py --ids`` (seed 1), and it is killed by the progress watchdog of
+  ``test_atomics.test_atomic_random_mix``.
