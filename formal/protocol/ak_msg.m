@@ -8,7 +8,7 @@ const
   WAITERS: 2;
   REQUEST_BUDGET: 2;
   FLIP_BUDGET: 1;
-  FAULT_BUDGET: 1;                -- snoop timeouts and double-bit errors together
+  FAULT_BUDGET: 1;                -- INV timeouts and double-bit errors together
 
   -- Each switch enables one rule of the specification. The negative check in
   -- run.sh clears one at a time on a copy and expects a violation.
@@ -18,6 +18,7 @@ const
   MERGE_BEFORE_PASS: true;      -- (b)
   WRITEBACK_FILTER_CHECK: true; -- (c)
   WRITEBACK_QUARANTINE_CHECK: true; -- (c), second half, needs FAULT_BUDGET 2
+  GRANT_ENDS_QUARANTINE: true;  -- (c), an exclusive grant ends the writeback match
 
 type
   Host: scalarset(HOSTS);
@@ -121,6 +122,7 @@ type
     host: Host;
     set_inv: boolean;
     line: Line;
+    matches: boolean;         -- quarantined and still checked against writebacks
   end;
 
   FlipDir: enum { TO_DEVICE, TO_HOST };
@@ -364,11 +366,31 @@ begin
   return is_host_request(k) | k = K_WR_EVICT | k = K_EVICT;
 end;
 
--- Host h has not yet taken a snoop on line l that timed out.
+-- A timed-out snoop of h covers line l in the writeback check. The model
+-- has one filter set, so an INV_SET covers every line.
+function covers(t: Tag; h: Host; l: Line): boolean;
+begin
+  return tags[t].state = T_QUARANTINE & tags[t].host = h & tags[t].matches
+         & (tags[t].set_inv | tags[t].line = l);
+end;
+
 function quarantined(h: Host; l: Line): boolean;
 begin
-  return exists t: Tag do tags[t].state = T_QUARANTINE & tags[t].host = h
-         & !tags[t].set_inv & tags[t].line = l end;
+  return exists t: Tag do covers(t, h, l) end;
+end;
+
+-- An exclusive grant to h ends the match of its quarantined tags for the
+-- line, and of a quarantined INV_SET for the whole set. The tags stay
+-- quarantined, so a late answer is still discarded.
+procedure end_quarantine_match(h: Host; l: Line);
+begin
+  if GRANT_ENDS_QUARANTINE then
+    for t: Tag do
+      if covers(t, h, l) then
+        tags[t].matches := false;
+      end;
+    end;
+  end;
 end;
 
 function holds(h: Host; l: Line): boolean;
@@ -379,8 +401,36 @@ end;
 function answered(t: Tag): boolean;
 begin
   return !(exists i: QIndex do i < to_host[tags[t].host].count
-           & to_host[tags[t].host].msg[i].kind = D_INV
+           & (to_host[tags[t].host].msg[i].kind = D_INV | to_host[tags[t].host].msg[i].kind = D_INV_SET)
            & to_host[tags[t].host].msg[i].tag = t end);
+end;
+
+function writeback_queued(h: Host; l: Line): boolean;
+begin
+  return exists i: QIndex do i < to_dev[h].count
+         & to_dev[h].msg[i].kind = H_WR_EVICT & to_dev[h].msg[i].line = l end;
+end;
+
+function timed_out(m: DevMsg): boolean;
+begin
+  return (m.kind = D_INV | m.kind = D_INV_SET) & tags[m.tag].state = T_QUARANTINE;
+end;
+
+-- A timed-out snoop of line l still waits in h's egress, so a copy that h
+-- takes ahead of it is an orphan.
+function timed_out_queued(h: Host; l: Line): boolean;
+begin
+  return exists i: QIndex do i < to_host[h].count & timed_out(to_host[h].msg[i])
+         & (to_host[h].msg[i].kind = D_INV_SET | to_host[h].msg[i].line = l) end;
+end;
+
+-- An INV of line l waits ahead of the INV_SET with tag t in h's egress.
+function inv_ahead(h: Host; l: Line; t: Tag): boolean;
+begin
+  return exists i: QIndex do i < to_host[h].count
+         & to_host[h].msg[i].kind = D_INV & to_host[h].msg[i].line = l
+         & (exists j: QIndex do i < j & j < to_host[h].count
+            & to_host[h].msg[j].kind = D_INV_SET & to_host[h].msg[j].tag = t end) end;
 end;
 
 -- Start a flip: lock the page and snapshot the linked entries.
@@ -465,7 +515,7 @@ begin
   return !entries_left() & waiters.count = 0 & !flip.active & !set_inv.active
        & (forall h: Host do !request[h].busy & to_host[h].count = 0 & to_dev[h].count = 0
           & (forall l: Line do !wb_out[h][l] end) end)
-       & (forall t: Tag do tags[t].state = T_FREE end);
+       & (forall t: Tag do tags[t].state != T_LIVE end);
 end;
 
 -- START
@@ -682,7 +732,7 @@ ruleset h: Host do
       host_push(h, r);
       undefine cache[h][m.line];
       cache[h][m.line].state := C_I;
-      orphan[h][m.line] := false;
+      orphan[h][m.line] := timed_out_queued(h, m.line);
     case D_INV_SET:
       for l: Line do
         if cache[h][l].state = C_M then
@@ -695,13 +745,31 @@ ruleset h: Host do
         end;
         undefine cache[h][l];
         cache[h][l].state := C_I;
-        orphan[h][l] := false;
+        orphan[h][l] := timed_out_queued(h, l);
       end;
       undefine r;
       r.kind := H_BIRSP;
       r.tag := m.tag;
       r.dirty := false;
       host_push(h, r);
+    end;
+  end;
+
+  -- A silent host drops what the snoop covers and never answers, so the
+  -- tag stays quarantined to the end of the run.
+  rule "host takes a timed-out snoop silently"
+    to_host[h].count > 0 & timed_out(to_host[h].msg[0])
+  ==>
+  var m: DevMsg;
+  begin
+    m := to_host[h].msg[0];
+    dev_pop(h);
+    for l: Line do
+      if m.kind = D_INV_SET | m.line = l then
+        undefine cache[h][l];
+        cache[h][l].state := C_I;
+        orphan[h][l] := timed_out_queued(h, l);
+      end;
     end;
   end;
 
@@ -858,6 +926,9 @@ ruleset l: Line do
           end;
           way.present[s] := true;
           way.exclusive := k = K_RD_E;
+          if k = K_RD_E then
+            end_quarantine_match(s, l);
+          end;
         end;
       case K_WR, K_ATOMIC, K_FLIP_INV:
         if hit then
@@ -942,8 +1013,45 @@ ruleset t: Tag do
     chain[l].entry[i].wait_rsp[h] := false;
     chain[l].entry[i].poison := true;
     tags[t].state := T_QUARANTINE;
+    tags[t].matches := true;
     golden_poison[l] := true;
     orphan[h][l] := true;
+  end;
+end;
+
+-- An INV_SET timeout poisons nothing. The host's modified lines and its
+-- writebacks still queued are lost, so the serial value falls back to
+-- memory. Every line of the set is orphaned, because a grant still queued
+-- ahead of the INV_SET reaches the host after it was dropped from the way.
+-- A line with an INV queued ahead is left alone, because that INV still
+-- collects the line. This happens only with SET_INV_WAITS_GRANTS cleared.
+-- The timeout belongs to the fault of the set's double-bit error and takes
+-- nothing from the budget. It needs every tag out of quarantine, so one host
+-- at most times out, which keeps the run short.
+ruleset t: Tag do
+  rule "set snoop timeout"
+    tags[t].state = T_LIVE & tags[t].set_inv & !answered(t)
+    & !(exists u: Tag do tags[u].state = T_QUARANTINE end)
+  ==>
+  var h: Host;
+  begin
+    h := tags[t].host;
+    set_inv.wait_rsp[h] := false;
+    tags[t].state := T_QUARANTINE;
+    tags[t].matches := true;
+    if way.valid then
+      way.present[h] := false;
+      way_drop_if_empty();
+    end;
+    for l: Line do
+      if writeback_queued(h, l) | (holds(h, l) & cache[h][l].state = C_M & !inv_ahead(h, l, t)) then
+        golden[l] := mem[l].value;
+        golden_poison[l] := mem[l].poison;
+      end;
+      if !inv_ahead(h, l, t) then
+        orphan[h][l] := true;
+      end;
+    end;
   end;
 end;
 
