@@ -16,6 +16,7 @@ CASES = Path(__file__).resolve().parent / "cases"
 CASE_NAMES = (
     "dirty_mark",
     "evict_reserve",
+    "grant_after_set_timeout",
     "lock_waiter_linked",
     "lock_waiter_overtaken",
     "read_after_write_retired",
@@ -613,6 +614,14 @@ class test_evict_reserve(CaseTest):
 
     async def scenario(self, bench):
         await replay(bench, "evict_reserve")
+
+
+@pyuvm.test()
+class test_grant_after_set_timeout(CaseTest):
+    """A writeback of a line granted exclusive after the host's INV_SET timed out reaches memory (G16)."""
+
+    async def scenario(self, bench):
+        await replay(bench, "grant_after_set_timeout")
 
 
 @pyuvm.test()
