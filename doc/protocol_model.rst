@@ -37,6 +37,19 @@ share one FIFO from each host, so a response is processed only after every
 writeback the host sent before it. A message that the receiving state does
 not expect stops the model with an error.
 
+A host takes a snoop that has already timed out in one of two ways. It
+either answers late like any snoop, or it stays silent: it drops what the
+snoop covers and sends nothing, so the tag stays quarantined to the end of
+the run. Only a silent host's writeback of a line granted to it again can
+meet its quarantined tag. A late answer leaves the host's FIFO ahead of any
+later writeback and frees the tag first.
+
+A quarantined tag carries a match bit, set at the timeout. While it is set,
+the tag covers its line (``INV``) or every line of the set (``INV_SET``) in
+the ``WR_EVICT`` check. A filter pass that grants the tag's host a covered
+line exclusive clears it. The tag stays quarantined, so a late answer is
+still discarded.
+
 The pipeline model
 ------------------
 
@@ -55,8 +68,10 @@ device into its tables and stages:
 * forwarding of the full line to a linked successor, and the wait for the
   predecessor's write response otherwise
 * the page lock with its waiters, linked one per step after unlock
-* the snoop engine with timeout and quarantine, and the set invalidation
-  (both exercised only when the fault budget is raised, see Bounds)
+* the snoop engine with timeout, quarantine and the match bit of the message
+  model, cleared at the pass write of an exclusive grant, and the set
+  invalidation (both exercised only when the fault budget is raised, see
+  Bounds)
 
 Every stage is its own rule, so the model covers every relative timing of the
 units, which includes every cycle-accurate schedule. The two lanes' same-cycle
@@ -68,7 +83,12 @@ Properties
 
 Both models carry ghost state: a golden value and a poison bit per line, which
 every committed operation updates in commit order, and per host and line a flag
-for a copy whose snoop timed out (an orphan). They check:
+for a copy whose snoop timed out (an orphan). A copy stays an orphan until
+the host has taken every timed-out snoop of its line, so a grant queued ahead
+of such a snoop also gives an orphan. An ``INV_SET`` timeout orphans every
+line of the set at its host. It poisons nothing, so a modified line that the
+host holds or has queued for writeback is lost, and the golden value of that
+line falls back to the last value written to memory. They check:
 
 * no host keeps stale data: every valid copy that is not an orphan equals the
   golden value (while the line is poisoned, it must be under a live snoop or
@@ -81,8 +101,10 @@ for a copy whose snoop timed out (an orphan). They check:
   equals the golden value once nothing is pending on the line
 * order: same-line host requests take effect in allocation order
 * progress: every activity in the models is bounded, so a state that is not
-  drained (every request answered, every tag free) and has no step that
-  changes it is a deadlock, which rumur's stuttering check reports
+  drained (every request answered, no snoop live) and has no step that
+  changes it is a deadlock, which rumur's stuttering check reports. A drained
+  state may keep the quarantined tag of a silent host, because the
+  quarantine bound that releases it is not modelled.
 
 A timeout is only allowed while the snoop is still waiting at the host. A
 response that the host has sent and the block has not processed is never timed
@@ -95,7 +117,8 @@ Bounds
 
 Both models start with one host holding line 0 exclusive and allow two host
 requests in total. The message model allows one host-to-device flip or one
-fault (a snoop timeout or a double-bit filter error), not both in one run. The
+fault, not both in one run. The fault is an ``INV`` timeout, or a double-bit
+filter error whose ``INV_SET`` may also time out at one of the hosts. The
 pipeline model allows one flip and no fault, because timeouts and set
 invalidations are covered by the message model. A host stores once per
 ownership, so a lost writeback always changes the value, and a host write
@@ -110,26 +133,30 @@ messages, and there are three snoop tags.
      - states
      - run time (2 threads)
    * - ``ak_msg.m``
-     - 2,079,000
-     - 56 s
+     - 3,596,864
+     - 116 s
    * - ``ak_pipe.m``
      - 2,588,044
-     - 94 s
+     - 93 s
 
-We measured these with ``run.sh`` on a shared machine under load from other
-jobs. The whole script, both builds included, took 3 minutes. A second run
-under heavier load took 77 s and 80 s.
+We measured these with ``make model`` on a shared machine under load from
+other jobs. The whole target, both builds included, took 5 minutes. The
+``INV_SET`` timeouts and silent hosts took the message model from 2,079,000
+states to 3,596,864. The pipeline model never reaches them, so its count is
+unchanged.
 
 Left out
 --------
 
-* a flip and a fault in one run, and a snoop timeout together with a
+* a flip and a fault in one run, and an ``INV`` timeout together with a
   double-bit error (the negative check of the quarantine rule raises the fault
   budget to two)
 * the uncached ``RD`` and upgrades from S in the message model, and faults in
   the pipeline model
-* a timeout of ``INV_SET``, and the release of a quarantined tag by the
-  quarantine bound
+* timeouts of the ``INV_SET`` at both hosts in one run, and the release of a
+  quarantined tag by the quarantine bound
+* a host that takes an ``INV`` after the grant that followed it, because
+  egress to a host is one FIFO
 * the bias cache and its fills, the hot-page counter and the accelerator port
 * poisoned host write data and error responses from ingress
 * the atomic unit's successor slot and the operand buffer
@@ -152,9 +179,12 @@ specification states.
 * On a snoop timeout the line is poisoned even if the silent host held it
   clean, because the block cannot know.
 * A ``WR_EVICT`` is checked against the filter before any merge. Its data is
-  discarded (with ``CMP`` and a log entry) when the host has a quarantined
-  snoop on the line, or when the host is neither the exclusive holder nor
-  under a live ``INV`` or ``INV_SET`` for the line.
+  discarded (with ``CMP`` and a log entry) when a quarantined snoop of the
+  host still covers the line, or when the host is neither the exclusive holder
+  nor under a live ``INV`` or ``INV_SET`` for the line.
+* A quarantined ``INV`` stops covering its line, and a quarantined ``INV_SET``
+  every line of the set, at the first filter pass that grants the host a
+  covered line exclusive.
 * A dirty writeback merges into the line's active chain entry when that entry
   waits for its filter pass (also when refused by a locked set) or has a snoop
   to the host to send or outstanding.
@@ -180,8 +210,9 @@ Negative checks
 model) on a copy in the build directory and requires a violation. The
 quarantine switch is run with a fault budget of two and the reserve switch
 with a single general tracker entry, because their failures need that. The
-results below come from our runs of such copies, each stopping at rumur's
-shortest counterexample.
+results below come from our runs of such copies, each stopping at the first
+counterexample found. With two threads that need not be the same one in
+every run, so a row may give two results.
 
 .. list-table::
    :header-rows: 1
@@ -191,7 +222,8 @@ shortest counterexample.
      - result with the switch cleared
    * - ``LOCK_WAITERS_UNLINKED`` (msg)
      - requests that meet a locked page are not linked into a chain
-     - deadlock of a lock waiter, the flip and its invalidation
+     - deadlock of a lock waiter, the flip and its invalidation, or a filter
+       entry on a device-biased page
    * - ``DIRTY_MARK`` (msg)
      - merged dirty data is written before its owner retires
      - memory stale after ``RD_S`` recalls a modified line
@@ -207,13 +239,20 @@ shortest counterexample.
    * - ``WRITEBACK_QUARANTINE_CHECK`` (msg)
      - a ``WR_EVICT`` from a host with a quarantined snoop is discarded
      - memory differs from the serial value
+   * - ``GRANT_ENDS_QUARANTINE`` (msg)
+     - an exclusive grant ends the writeback match of the host's quarantined
+       tags for the line, or for the set of an ``INV_SET``
+     - memory differs from the serial value (a silent host whose ``INV`` or
+       ``INV_SET`` timed out is granted the line exclusive, and its writeback
+       of the modified line is discarded)
    * - ``WRITEBACK_RESERVED`` (pipe)
      - writebacks take an entry from the host's reserve
      - deadlock of a snoop response behind a writeback
    * - ``RECALL_OWN_PASS`` (pipe)
      - a victim keeps its way until its recall entry's own pass
-     - a write to a line a host may write (the switch cleared takes the way
-       at the requester's pass and links the eviction entry after it)
+     - a write to a line a host may write, or memory that differs from the
+       serial value (the switch cleared takes the way at the requester's pass
+       and links the eviction entry after it)
    * - ``CAM_UNTIL_WRITE_DONE`` (pipe)
      - an entry stays in the CAM until its write response
      - a read of stale memory
