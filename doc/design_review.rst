@@ -460,5 +460,8 @@ the built design by tests and probes.
        specification.
      - ``test_regrant_writeback`` (three tests, both builds),
        ``test_snoop.test_silent_snoop_poisons_waiter``,
-       ``test_snoop_engine.test_grant_after_timeout``, and the engine
-       checker's ``timed_out_line_quarantined`` and ``regranted_line_passes``.
+       ``test_snoop_engine.test_grant_after_timeout``, the engine checker's
+       ``timed_out_line_quarantined`` and ``regranted_line_passes``, the
+       message model (Protocol models), which loses the writeback with its
+       ``GRANT_ENDS_QUARANTINE`` switch cleared, and
+       ``test_protocol_cases.test_grant_after_set_timeout``.

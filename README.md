@@ -102,7 +102,7 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | Cover point bins of the test plan (covergroups) | every bin hit | 90 of 90 | `make coverage` |
 | Sampled cover point bins of the testbench (cocotb-coverage) | every reachable bin hit | 138 of 138, none listed unreachable | `make coverage` |
 | Mutants, one-line faults drawn across the units | 30 killed or proved, at most two waived | 29 killed, 1 bounded by a proof (m05), none waived | `make mutants` |
-| Protocol model, message level | no violation | 2,079,000 states, no violation | `make model` |
+| Protocol model, message level | no violation | 3,596,864 states, no violation | `make model` |
 | Protocol model, pipeline level | no violation | 2,588,044 states, no violation | `make model` |
 | Tracker ordering, single response, one snoop per entry, no write of a line under an exclusive snoop, 4 entries, stand-ins free within their interfaces | proved | bounded to depth 11, drain to idle to depth 44, six reach covers hit, no failure | `make formal` |
 | Egress sends each message once and makes progress within 4 cycles | proved | bounded to depth 12, no failure | `make formal` |
@@ -242,9 +242,13 @@ only compute parameters.
   set invalidation and can be kept. This needs a host that never answered an
   `INV_SET`, a later exclusive grant to it in the set and a second
   uncorrectable error in that set.
-- The protocol models still discard every `WR_EVICT` from a host with a
-  quarantined tag for the line or set, and do not model an exclusive grant
-  that ends the match.
+- The protocol models reach a regrant only through a host that never answers
+  its timed-out snoop, and they do not model a host that takes an old `INV`
+  after the grant that followed it, because each host's egress is one FIFO.
+  Such a host would answer the old `INV` with its new modified copy, and
+  that late answer is discarded. The models allow one `INV_SET` timeout per
+  run and no second uncorrectable error in the set, so the case of the
+  bullet above is outside their bounds.
 - No top-level test reaches a second-place merge whose target's pass sends
   no snoop (`test_gap_writeback.test_second_place_around_pass` sends an
   `INV` to the writer in every trial), and the ports do not show which
