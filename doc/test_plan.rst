@@ -213,6 +213,7 @@ Requirements and review cases
    "``protocol_writeback_before_pass`` (S2)", "``test_protocol_cases.test_writeback_before_pass``"
    "``protocol_writeback_after_timeout`` (S4)", "``test_protocol_cases.test_writeback_after_timeout``"
    "``protocol_writeback_under_set_inv`` (M2)", "``test_protocol_cases.test_writeback_under_set_inv``"
+   "``protocol_grant_after_set_timeout`` (G16)", "``test_protocol_cases.test_grant_after_set_timeout``"
    "``protocol_lock_waiter_overtaken`` (S5)", "``test_protocol_cases.test_lock_waiter_overtaken``"
    "``protocol_evict_reserve`` (S6)", "``test_protocol_cases.test_evict_reserve``"
    "atomic on a held line in 240 cycles", "``test_snoop.test_atomic_on_held_line_latency``"
