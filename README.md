@@ -239,9 +239,10 @@ only compute parameters.
   no list of lines. An old copy of another line of that set is then caught
   only by the filter's holder check. If a further uncorrectable error in the
   same set comes before the tag is released, such a writeback is judged under
-  set invalidation and can be kept. This needs a host that never answered an
-  `INV_SET`, a later exclusive grant to it in the set and a second
-  uncorrectable error in that set.
+  set invalidation and can be kept. This needs a host that never took an
+  `INV_SET` at all (it still holds the old copy), a later exclusive grant to
+  it in the set and a second uncorrectable error in that set. The old data
+  then lands only on a line that this host held and ignored the snoop for.
 - The protocol models reach a regrant only through a host that never answers
   its timed-out snoop, and they do not model a host that takes an old `INV`
   after the grant that followed it, because each host's egress is one FIFO.
