@@ -74,9 +74,11 @@ module ak_tracker_park
   // PARK LIMIT
   // A host keeps at most PARK_LIMIT writebacks parked, so its writeback
   // reserve always has entries left for the writebacks that answer a set
-  // invalidation.
+  // invalidation. Parks are counted a cycle late, off the route's path, so
+  // the room keeps one place for a park that is not counted yet.
   logic [NumLanes-1:0][CountWidth-1:0] count_q;
   logic [NumLanes-1:0]                 room_q;
+  logic [NumLanes-1:0]                 parked_q;
   logic [NumLanes-1:0]                 freed;
 
   always_comb begin
@@ -89,14 +91,17 @@ module ak_tracker_park
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q <= '0;
-      room_q  <= '0;
+      count_q  <= '0;
+      room_q   <= '0;
+      parked_q <= '0;
     end else begin
+      parked_q <= route_park;
       for (int lane = 0; lane < NumLanes; lane++) begin
-        logic [CountWidth-1:0] next;
-        next = count_q[lane] + CountWidth'(route_park[lane]) - CountWidth'(freed[lane]);
-        count_q[lane] <= next;
-        room_q[lane]  <= next < CountWidth'(PARK_LIMIT);
+        logic [CountWidth:0] next;
+        next = (CountWidth + 1)'(count_q[lane]) + (CountWidth + 1)'(parked_q[lane]) -
+            (CountWidth + 1)'(freed[lane]);
+        count_q[lane] <= CountWidth'(next);
+        room_q[lane]  <= next + 1'b1 < (CountWidth + 1)'(PARK_LIMIT);
       end
     end
   end
