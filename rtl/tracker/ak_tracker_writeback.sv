@@ -400,7 +400,9 @@ module ak_tracker_writeback
   // place's data: its data waits in the writer's own slot until the place
   // is judged, and a kept one is written to memory by the writer. A host
   // whose park limit is reached drops the writeback instead and poisons the
-  // target's line, because either data may be the owner's.
+  // target's line, because either data may be the owner's. A parked route
+  // still waits for the target's slot as a landing would, which keeps the
+  // park decision off the queue's pop.
   //
   // A route waits out a pass result of its target, so that it is judged
   // either before the pass or after it. Lane 1 waits while lane 0 routes to
@@ -417,6 +419,7 @@ module ak_tracker_writeback
       logic                  other_kept;
       logic                  judged;
       logic                  land;
+      logic                  may_land;  // before the park decision
       logic                  pending;
       logic                  occupied;
       logic                  park;
@@ -455,6 +458,7 @@ module ak_tracker_writeback
         result_hit = result_hit || (result_valid[port] && result[port].entry == slot_owner);
       end
       land = head_route[lane].merge && !head_route[lane].target_write && !quarantined && !rejected;
+      may_land = land;
       occupied = head_route[lane].second ? merge_first_in_slot[IndexWidth'(slot_owner)] :
           merge_second_in_slot[IndexWidth'(slot_owner)];
       pending = land && !judged;
@@ -469,7 +473,7 @@ module ak_tracker_writeback
       end
 
       head_pop[lane]     = head_valid[lane] && (checked_q[lane] || check_grant[lane]) &&
-          decided && (!land || slot_free) && !(head_route[lane].merge && result_hit);
+          decided && (!may_land || slot_free) && !(head_route[lane].merge && result_hit);
       route_writer[lane] = head_route[lane].writer;
       route_target[lane] = slot_owner;
       route_slot[lane]   = land ? slot_owner : head_route[lane].writer;
