@@ -517,21 +517,23 @@ itself. The before column holds the RTL ahead of the change, the after column th
 =====================  ========  ========
 Tracker                Before    After
 =====================  ========  ========
-Cells                  694,763   740,523
-Registers              59,452    64,647
-Area (um2)             89,745    95,043
-Worst slack (ps)       -425.1    -375.9
-Total negative (ps)    -597,691  -668,137
-Failing endpoints      3,004     2,867
-Failing groups         27        42
-Estimated slack (ps)   -156      -124
+Cells                  694,763   744,459
+Registers              59,452    64,648
+Area (um2)             89,745    95,381
+Worst slack (ps)       -425.1    -263.8
+Total negative (ps)    -597,691  -467,792
+Failing endpoints      3,004     3,520
+Failing groups         27        39
+Estimated slack (ps)   -156      -125
 =====================  ========  ========
 
 Every failing path in both runs starts at an input port of the unit, 2,627 of the 3,004 before at
 the filter's result valid. Inside the full design that signal comes from a register of the filter,
 so these figures compare the two RTL versions and do not predict the full runs. The change adds
 21 flags per entry (the parked places, which place's data is in the slot, the waits for a parked
-writer and the writer's own state), hence the 5,195 registers.
+writer and the writer's own state), hence the 5,196 registers. The run-to-run spread described
+under Repeatable figures applies here too: three runs of nearly the same RTL gave -391.4 ps,
+-375.9 ps and -263.8 ps worst slack.
 
 The first version of the change gave -635.7 ps worst slack. The verdict of a parked place at a
 pass then held the target's memory read in the same cycle, so every entry's read hold hung on the
@@ -541,6 +543,35 @@ over the 256 entries with the entry in flight masked, and missed by 170.4 ps fro
 It now isolates the lowest candidate through a prefix OR, encodes it with an OR tree and rests in
 the cycle after each pick instead of masking. No path between the tracker's own registers fails
 in the last run.
+
+Whole design after the parked writebacks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` of the RTL with the parked writebacks and the quarantine rule after a re-grant
+(``SYNTH_THREADS=4``, other jobs on the machine):
+
+=====================  ============  ============
+Figure                 2H            1H
+=====================  ============  ============
+Cells                  1,308,224     1,307,873
+Registers              191,441       210,049
+Worst slack (ps)       -190.0        -254.8
+Total negative (ps)    -82,244       -256,278
+Failing groups         31            26
+Estimated slack (ps)   +1            +16
+Run time (CPU, s)      1,161.6       1,271.0
+=====================  ============  ============
+
+In 2H the worst group is the tracker's resource queue heads from the engine's resolve stage
+(-190.0 ps, 16 endpoints), then the bias unit's fill, lock and hot-page registers from the bias
+cache's staged set (-184.5 ps at worst), the engine's slot numbers, host 1's ingress fill queue,
+and the tracker's link-stage flags from the wake-up registers (-92.5 ps at worst). The parked
+writebacks' own registers are in no failing group. An earlier run of this RTL, before parks were
+counted a cycle late and before a parked route waited for the slot like a landing, failed in the
+park counters (-114.3 ps) and in the route queues and ingress slot registers (-210.6 ps at worst),
+so those two changes were made. In 1H the worst groups are the accelerator's read order
+(-254.8 ps), the bias unit and, in the tracker, the dirty flags (-30.4 ps) and three groups under
+11 ps.
 
 Repeatable figures
 ------------------

@@ -190,21 +190,16 @@ only compute parameters.
 ## Known issues
 
 - Neither build meets 400 MHz at the slow corner before placement
-  (`make synth`). The last runs gave -218.6 ps worst and -89.5 ns total
-  negative slack in 28 endpoint groups (2H), and -232.9 ps and -43.7 ns in
-  17 groups (1H). The merged RTL before the last tracker changes gave
-  -245.8 ps and -130 ns in 9 groups (2H), and -236.4 ps and -21.5 ns in 14
-  groups (1H). The last tracker changes closed the six tracker groups of
-  that run, but other tracker groups failed in the next, and groups whose
-  RTL did not change moved by more than 100 ps between runs, mostly through
-  the buffering of nets that reach every entry. The groups that remain are
-  the bias unit's fill, lock and hot-page registers from the bias cache's
-  staged set, the tracker's line poison flags from the engine's completion,
-  its head, tail and pass flags from the link stage's late answer, the
-  stale-writeback log entry, the resource queue heads from the engine's
-  response stage, the engine's issue stage, and in 1H the accelerator's read
-  split and burst landing. `doc/implementation.rst` lists every group of
-  every run.
+  (`make synth`). The last runs gave -190.0 ps worst and -82.2 ns total
+  negative slack in 31 endpoint groups (2H), and -254.8 ps and -256.3 ns in
+  26 groups (1H). Groups whose RTL did not change moved by more than 100 ps
+  between runs, mostly through the buffering of nets that reach every entry.
+  The groups that remain are the tracker's resource queue heads from the
+  engine's resolve stage, the bias unit's fill, lock and hot-page registers
+  from the bias cache's staged set, the engine's slot numbers, host 1's
+  ingress fill queue, the tracker's link-stage flags from the wake-up
+  registers, and in 1H the accelerator's read order. `doc/implementation.rst`
+  lists the groups of the runs.
 - The layout target (`make pnr`), the equivalence check of a routed netlist
   and the gate-level checks are not written.
 - The unit benches (`dv/unit`) still start their clocks high and drive
