@@ -97,8 +97,8 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | 20,000-atomic mix over 64 lines | matches the model | matches | `make test` (`test_atomics`) |
 | Filter capacity, 64 sets, footprint 4,096 lines | final memory matches the model | matches | `make test` (`test_capacity`) |
 | Bad input, 1% mixed into coherent traffic, ten silent snoops, an uncorrectable filter error | no mismatch, every bad message logged, all entries drain | passes in both builds | `make test` (`test_acceptance`) |
-| Line coverage of the design files, 64 trackers and 512 filter sets | 90% | 98.0% (5,710 of 5,826) | `make coverage` |
-| Branch coverage of the design files, 64 trackers and 512 filter sets | 90% | 99.5% (6,533 of 6,566) | `make coverage` |
+| Line coverage of the design files, 64 trackers and 512 filter sets | 90% | 98.0% (5,955 of 6,075) | `make coverage` |
+| Branch coverage of the design files, 64 trackers and 512 filter sets | 90% | 99.4% (6,807 of 6,847) | `make coverage` |
 | Cover point bins of the test plan (covergroups) | every bin hit | 90 of 90 | `make coverage` |
 | Sampled cover point bins of the testbench (cocotb-coverage) | every reachable bin hit | 138 of 138, none listed unreachable | `make coverage` |
 | Mutants, one-line faults drawn across the units | 30 killed or proved, at most two waived | 29 killed, 1 bounded by a proof (m05), none waived | `make mutants` |
@@ -175,14 +175,14 @@ Figures of the last `make coverage` run, per folder of `rtl/`:
 | common | 87 of 176 (49.4%) | 100 of 104 (96.2%) |
 | core | 16 of 16 (100%) | 17 of 17 (100%) |
 | egress | 84 of 84 (100%) | 112 of 112 (100%) |
-| filter | 383 of 397 (96.5%) | 425 of 432 (98.4%) |
+| filter | 385 of 399 (96.5%) | 427 of 434 (98.4%) |
 | ingress | 317 of 317 (100%) | 355 of 358 (99.2%) |
 | mem | 227 of 227 (100%) | 281 of 281 (100%) |
 | pkg | 2 of 2 (100%) | none |
 | regs | 199 of 199 (100%) | 229 of 230 (99.6%) |
-| snoop | 426 of 428 (99.5%) | 495 of 499 (99.2%) |
-| tracker | 2,150 of 2,152 (99.9%) | 2,467 of 2,477 (99.6%) |
-| all design files | 5,710 of 5,826 (98.0%) | 6,533 of 6,566 (99.5%) |
+| snoop | 454 of 456 (99.6%) | 527 of 531 (99.2%) |
+| tracker | 2,365 of 2,371 (99.7%) | 2,707 of 2,724 (99.4%) |
+| all design files | 5,955 of 6,075 (98.0%) | 6,807 of 6,847 (99.4%) |
 
 The lines of `rtl/common` that are never counted as run are functions that
 only compute parameters.
