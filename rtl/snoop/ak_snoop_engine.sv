@@ -116,6 +116,8 @@ module ak_snoop_engine
   logic [HOSTS-1:0][SnoopSlotWidth-1:0] slot_give;
   logic [HOSTS-1:0] tag_offer_valid;
   logic [HOSTS-1:0][SnoopTagWidth-1:0] tag_offer;
+  logic [HOSTS-1:0] tagless;
+  logic [HOSTS-1:0] tag_take;
   logic [HOSTS-1:0] host_room;
 
   // ACCEPTANCE
@@ -228,6 +230,7 @@ module ak_snoop_engine
         .contained        (cfg.contained[host]),
         .offer_valid      (tag_offer_valid[host]),
         .offer_tag        (tag_offer[host]),
+        .tagless          (tagless[host]),
         .take             (accept_targets[host]),
         .take_slot        (slot_offer[host]),
         .lookup_tag       (rsp[host].tag),
@@ -259,7 +262,7 @@ module ak_snoop_engine
         .rst_n         (rst_n),
         .private_window(cfg.private_window[host]),
         .shared_window (cfg.shared_window[0]),
-        .accept_valid  (accept_targets[host]),
+        .accept_valid  (tag_take[host]),
         .accept_slot   (slot_offer[host]),
         .accept_tag    (tag_offer[host]),
         .accept_set    (setinv_accept),
@@ -277,7 +280,10 @@ module ak_snoop_engine
     );
   end
 
-  assign host_room = slot_offer_valid & tag_offer_valid;
+  // A host whose tags are all quarantined or retired still offers its slots.
+  // Its targets then go without a tag and time out unsent.
+  assign host_room = slot_offer_valid & (tag_offer_valid | tagless);
+  assign tag_take  = accept_targets & tag_offer_valid;
 
   // REQUEST QUEUES
   // One queue per set of targets (host 0, host 1, both), each as deep as a
@@ -334,7 +340,8 @@ module ak_snoop_engine
   // RESPONSES AND TIMEOUTS
   always_comb begin
     for (int slot = 0; slot < MaxSnoops; slot++) begin
-      running[slot] = slot_state_q[slot] == SlotSent && slot_arrived_q[slot] == '0;
+      running[slot] = (slot_state_q[slot] == SlotSent && slot_arrived_q[slot] == '0) ||
+          slot_state_q[slot] == SlotTagless;
     end
   end
 
@@ -486,7 +493,7 @@ module ak_snoop_engine
       if (!rst_n) begin
         slot_state_q[slot] <= SlotFree;
       end else if (slot_alloc[slot]) begin
-        slot_state_q[slot] <= SlotQueued;
+        slot_state_q[slot] <= tag_offer_valid[SlotHost] ? SlotQueued : SlotTagless;
       end else if (slot_release[slot]) begin
         slot_state_q[slot] <= SlotFree;
       end else if (resolve_valid && resolve_slot == SnoopSlotWidth'(slot)) begin
@@ -662,7 +669,7 @@ module ak_snoop_engine
     localparam int unsigned SlotHost = (HOSTS == 2) ? slot / SlotsPerHost : 0;
 
     assign wb_slot_hit[slot] = snoop.wb_check_host[SlotHost] &&
-        slot_state_q[slot] inside {SlotQueued, SlotIssued, SlotSent} &&
+        slot_state_q[slot] inside {SlotQueued, SlotIssued, SlotSent, SlotTagless} &&
         slot_line_q[slot][SetBits-1:0] == snoop.wb_check_line[SetBits-1:0] &&
         (slot_set_q[slot] ||
          slot_line_q[slot][LineAddrWidth-1:SetBits] == snoop.wb_check_line[LineAddrWidth-1:SetBits]);

@@ -6,27 +6,28 @@ module ak_snoop_engine_chk
     parameter  int unsigned BACKLOG_WIDTH = 8,
     parameter  int unsigned SET_BITS      = 12,
     localparam int unsigned SlotsPerHost  = MaxSnoops / HOSTS,
-    localparam int unsigned CountWidth    = SnoopSlotWidth + 1
+    localparam int unsigned CountWidth    = SnoopSlotWidth + 1,
+    localparam int unsigned AgeWidth      = 8
 ) (
     input logic clk,
     input logic rst_n,
 
     // TRACKER
-    input logic                         req_valid,
-    input logic                         req_ready,
-    input snoop_req_t                   req,
-    input logic                         done_valid,
+    input logic                            req_valid,
+    input logic                            req_ready,
+    input snoop_req_t                      req,
+    input logic                            done_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input snoop_done_t                  done,        // entry and dirty only
+    input snoop_done_t                     done,                   // entry and dirty only
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                         land_valid,
-    input logic                         land_ready,
-    input logic        [EntryWidth-1:0] land_entry,
-    input logic                         wb_check_live,
-    input logic                         wb_check_set_answered,
-    input logic                         wb_check_valid,
-    input logic        [     HOSTS-1:0] wb_check_host,
-    input logic     [LineAddrWidth-1:0] wb_check_line,
+    input logic                            land_valid,
+    input logic                            land_ready,
+    input logic        [   EntryWidth-1:0] land_entry,
+    input logic                            wb_check_live,
+    input logic                            wb_check_set_answered,
+    input logic                            wb_check_valid,
+    input logic        [        HOSTS-1:0] wb_check_host,
+    input logic        [LineAddrWidth-1:0] wb_check_line,
 
     // FILTER
     input logic                            setinv_valid,
@@ -56,32 +57,43 @@ module ak_snoop_engine_chk
     input logic [HOSTS-1:0] accept_targets,
     input logic [HOSTS-1:0] slot_offer_valid,
     input logic [HOSTS-1:0] tag_offer_valid,
+    input logic [HOSTS-1:0] tagless,
     input logic [HOSTS-1:0] issue_overflow,
     input logic [HOSTS-1:0] sent_unknown,
     input logic [BACKLOG_WIDTH-1:0] sent_backlog,
 
+    // SLOTS
+    input slot_state_e [     MaxSnoops-1:0]                     slot_state,
+    input logic        [         HOSTS-1:0]                     issued_valid,
+    input logic        [         HOSTS-1:0][SnoopSlotWidth-1:0] issued_slot,
+    input logic        [         HOSTS-1:0]                     sent_valid,
+    input logic        [         HOSTS-1:0][SnoopSlotWidth-1:0] sent_slot,
+    input logic                                                 resolve_valid,
+    input logic        [SnoopSlotWidth-1:0]                     resolve_slot,
+    input logic                                                 timeout_fire,
+
     // TIMEOUT CHECK
-    input logic [            HOSTS-1:0]                     arrival_hit,
-    input logic [            HOSTS-1:0][SnoopSlotWidth-1:0] arrival_slot,
-    input logic [   SnoopSlotWidth-1:0]                     check_slot,    // compared this cycle
-    input logic [        MaxSnoops-1:0]                     running,
-    input logic                                             check_held,
-    input logic                                             expired_valid,
-    input logic                                             expired_live,
-    input logic                                             check_live,
+    input logic [         HOSTS-1:0]                     arrival_hit,
+    input logic [         HOSTS-1:0][SnoopSlotWidth-1:0] arrival_slot,
+    input logic [SnoopSlotWidth-1:0]                     check_slot,     // compared this cycle
+    input logic [     MaxSnoops-1:0]                     running,
+    input logic                                          check_held,
+    input logic                                          expired_valid,
+    input logic                                          expired_live,
+    input logic                                          check_live,
 
     // QUARANTINE AND REGRANTS
-    input logic [QuarantineBoundWidth-1:0]                                quarantine_bound,
-    input logic [               HOSTS-1:0]                                tag_timeout,
-    input logic [       SnoopTagWidth-1:0]                                timeout_tag,
-    input logic                                                           timeout_set,
-    input logic [       LineAddrWidth-1:0]                                timeout_line,
-    input logic [               HOSTS-1:0]                                tag_free,
-    input logic                                                           free_late,
-    input logic [       SnoopTagWidth-1:0]                                free_tag,
-    input logic [               HOSTS-1:0][FilterResultPorts-1:0]         grant_valid,
-    input logic [   FilterResultPorts-1:0][    LineAddrWidth-1:0]         grant_line,
-    input logic [               HOSTS-1:0]                                wb_quarantined
+    input logic [QuarantineBoundWidth-1:0]                        quarantine_bound,
+    input logic [               HOSTS-1:0]                        tag_timeout,
+    input logic [       SnoopTagWidth-1:0]                        timeout_tag,
+    input logic                                                   timeout_set,
+    input logic [       LineAddrWidth-1:0]                        timeout_line,
+    input logic [               HOSTS-1:0]                        tag_free,
+    input logic                                                   free_late,
+    input logic [       SnoopTagWidth-1:0]                        free_tag,
+    input logic [               HOSTS-1:0][FilterResultPorts-1:0] grant_valid,
+    input logic [   FilterResultPorts-1:0][    LineAddrWidth-1:0] grant_line,
+    input logic [               HOSTS-1:0]                        wb_quarantined
 );
 
   localparam logic [NumHosts-1:0] BuildHosts = NumHosts'((1 << HOSTS) - 1);
@@ -191,8 +203,21 @@ module ak_snoop_engine_chk
 
     take_offered :
     assert property (@(posedge clk) disable iff (!rst_n)
-        accept_targets[host] |-> slot_offer_valid[host] && tag_offer_valid[host])
+        accept_targets[host] |-> slot_offer_valid[host] && (tag_offer_valid[host] || tagless[host]))
     else $error("ak_snoop_engine: target of host %0d accepted without a free slot and tag", host);
+
+    tagless_slot_not_issued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issued_valid[host] |-> slot_state[issued_slot[host]] != SlotTagless)
+    else $error("ak_snoop_engine: tagless slot %0d went to egress", issued_slot[host]);
+
+    tagless_slot_not_sent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sent_valid[host] |-> slot_state[sent_slot[host]] != SlotTagless)
+    else $error("ak_snoop_engine: tagless slot %0d reported sent", sent_slot[host]);
+
+    tagless_take :
+    cover property (@(posedge clk) disable iff (!rst_n) accept_targets[host] && tagless[host]);
 
     queues_in_bounds :
     assert property (@(posedge clk) disable iff (!rst_n) !issue_overflow[host])
@@ -360,8 +385,9 @@ module ak_snoop_engine_chk
     for (int host = 0; host < HOSTS; host++) begin
       newest_granted[host] = 1'b0;
       for (int port = 0; port < FilterResultPorts; port++) begin
-        newest_granted[host] = newest_granted[host] || (grant_valid[host][port] &&
-            covers(newest_set_q[host], newest_line_q[host], grant_line[port]));
+        newest_granted[host] = newest_granted[host] ||
+            (grant_valid[host][port] &&
+             covers(newest_set_q[host], newest_line_q[host], grant_line[port]));
       end
     end
   end
@@ -397,7 +423,9 @@ module ak_snoop_engine_chk
     timed_out_line_quarantined :
     assert property (@(posedge clk) disable iff (!rst_n)
         wb_check_valid && wb_check_host[host] && newest_q[host] &&
-        covers(newest_set_q[host], newest_line_q[host], wb_check_line) |-> wb_quarantined[host])
+        covers(
+        newest_set_q[host], newest_line_q[host], wb_check_line
+    ) |-> wb_quarantined[host])
     else $error("ak_snoop_engine: writeback of host %0d passes its newest timeout", host);
 
     for (genvar port = 0; port < FilterResultPorts; port++) begin : g_port
@@ -412,6 +440,49 @@ module ak_snoop_engine_chk
     regrant_of_timed_out_line :
     cover property (@(posedge clk) disable iff (!rst_n) newest_q[host] && newest_granted[host]);
   end
+
+  // TAGLESS SLOTS
+  // A slot taken while its host had no tag to give is resolved as timed out
+  // at its next check, quarantines nothing, and is done within 128 cycles of
+  // the take. The age counts from the cycle after the take.
+  localparam int unsigned TaglessBound = 128;
+
+  logic [MaxSnoops-1:0][AgeWidth-1:0] tagless_age_q;
+  logic                               resolve_tagless;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tagless_age_q <= '0;
+    end else begin
+      for (int slot = 0; slot < MaxSnoops; slot++) begin
+        if (slot_state[slot] != SlotTagless) begin
+          tagless_age_q[slot] <= '0;
+        end else if (tagless_age_q[slot] != '1) begin
+          tagless_age_q[slot] <= tagless_age_q[slot] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign resolve_tagless = resolve_valid && slot_state[resolve_slot] == SlotTagless;
+
+  for (genvar slot = 0; slot < MaxSnoops; slot++) begin : g_tagless
+    tagless_within_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_state[slot] == SlotTagless |-> tagless_age_q[slot] < AgeWidth'(TaglessBound))
+    else
+      $error(
+          "ak_snoop_engine: tagless slot %0d unresolved %0d cycles after its take",
+          slot,
+          TaglessBound
+      );
+  end
+
+  tagless_times_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resolve_tagless |-> timeout_fire && tag_timeout == '0)
+  else
+    $error("ak_snoop_engine: tagless slot %0d resolved other than by a bare timeout", resolve_slot);
 
   no_grant_left :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !granted_q[done.entry])

@@ -14,7 +14,8 @@ module ak_snoop_host_tags
     // ALLOCATION
     output logic                      offer_valid,
     output logic [ SnoopTagWidth-1:0] offer_tag,
-    input  logic                      take,
+    output logic                      tagless,      // no free tag and none busy
+    input  logic                      take,         // a target of the host takes its slot
     input  logic [SnoopSlotWidth-1:0] take_slot,
 
     // LOOKUP
@@ -53,6 +54,7 @@ module ak_snoop_host_tags
   localparam int unsigned WriteExpire = 4;
   localparam int unsigned WriteSweep = 5;
   localparam int unsigned BoundWidth = QuarantineBoundWidth + 1;
+  localparam int unsigned BusyWidth = $clog2(NumSnoopTags + 1);
 
   tag_state_e [        NumSnoopTags-1:0]                     state_q;
   logic       [        NumSnoopTags-1:0][SnoopSlotWidth-1:0] index_q;
@@ -75,6 +77,11 @@ module ak_snoop_host_tags
   logic                                                      quarantine_write;
   logic                                                      evict;
   logic                                                      expire;
+
+  logic                                                      take_tag;
+  logic       [           BusyWidth-1:0]                     busy_q;
+  logic                                                      busy_up;
+  logic                                                      busy_down;
 
   logic       [       SnoopTagWidth-1:0]                     sweep_q;
   logic                                                      sweep_found;
@@ -117,7 +124,7 @@ module ak_snoop_host_tags
       .rst_n      (rst_n),
       .offer_valid(offer_valid),
       .offer      (offer_tag),
-      .take       (take),
+      .take       (take_tag),
       .give_valid (give_valid),
       .give       (give),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -125,8 +132,25 @@ module ak_snoop_host_tags
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign give_valid       = free_valid || sweep;
-  assign give             = free_valid ? free_tag : sweep_q;
+  assign give_valid = free_valid || sweep;
+  assign give       = free_valid ? free_tag : sweep_q;
+
+  // BUSY COUNT
+  // A target that finds every tag quarantined or retired takes its slot
+  // without one. The count of busy tags keeps that test off the tag table.
+  assign take_tag   = take && offer_valid;
+  assign busy_up    = take_tag;
+  assign busy_down  = (free_valid && !free_late) || timeout_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else if (busy_up != busy_down) begin
+      busy_q <= busy_up ? busy_q + 1'b1 : busy_q - 1'b1;
+    end
+  end
+
+  assign tagless          = !offer_valid && busy_q == '0;
 
   // QUARANTINE ORDER
   // Entries are written in timeout order, so the tag quarantined QUARANTINE
@@ -187,7 +211,7 @@ module ak_snoop_host_tags
     write_tag = '0;
     write_entry = '0;
 
-    write_valid[WriteTake] = take;
+    write_valid[WriteTake] = take_tag;
     write_tag[WriteTake] = offer_tag;
     write_entry[WriteTake] = '{state: TagBusy, index: take_slot};
 
@@ -256,8 +280,9 @@ module ak_snoop_host_tags
     for (int entry = 0; entry < QUARANTINE_DEPTH; entry++) begin
       granted[entry] = 1'b0;
       for (int port = 0; port < FilterResultPorts; port++) begin
-        granted[entry] = granted[entry] || (held_q[entry] && grant_valid[port] &&
-            covers(held_set_q[entry], held_line_q[entry], grant_line[port]));
+        granted[entry] = granted[entry] ||
+            (held_q[entry] && grant_valid[port] &&
+             covers(held_set_q[entry], held_line_q[entry], grant_line[port]));
       end
     end
   end

@@ -28,11 +28,12 @@ package ak_snoop_pkg;
 
   // SLOTS
   typedef enum logic [2:0] {
-    SlotFree   = 3'd0,
-    SlotQueued = 3'd1,  // waiting for egress
-    SlotIssued = 3'd2,  // taken by egress, not yet on the link
-    SlotSent   = 3'd3,  // on the link, timer running
-    SlotDone   = 3'd4   // resolved, the request waits for its other target
+    SlotFree    = 3'd0,
+    SlotQueued  = 3'd1,  // waiting for egress
+    SlotIssued  = 3'd2,  // taken by egress, not yet on the link
+    SlotSent    = 3'd3,  // on the link, timer running
+    SlotDone    = 3'd4,  // resolved, the request waits for its other target
+    SlotTagless = 3'd5   // host out of tags, never sent, expired at its next check
   } slot_state_e;
 
   localparam int unsigned SnoopHostWidth = 1;  // host of a slot

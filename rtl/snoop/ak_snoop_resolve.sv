@@ -130,6 +130,8 @@ module ak_snoop_resolve
   logic check_dirty_q;
   logic check_poison_q;
   logic check_timed_out_q;
+  logic check_tagless_q;
+  logic [MaxSnoops-1:0] lapsed;
 
   // RESOLUTION
   logic resolve_landed;
@@ -270,15 +272,23 @@ module ak_snoop_resolve
   assign rejected      = r1_resolve && r1_class == RspBadState;
   assign rejected_slot = r1_slot;
 
+  // A tagless slot times out with no tag, so it quarantines nothing and
+  // leaves the host's timeout count where it was.
   always_comb begin
     for (int host = 0; host < HOSTS; host++) begin
       tag_free[host] = r1_resolve && r1_host_q == SnoopHostWidth'(host) &&
           (r1_class == RspMatch || r1_class == RspLate);
-      tag_timeout[host] = timeout_fire && expired_host == SnoopHostWidth'(host);
+      tag_timeout[host] = timeout_fire && !check_tagless_q && expired_host == SnoopHostWidth'(host);
     end
   end
 
   // TIMEOUTS
+  always_comb begin
+    for (int slot = 0; slot < MaxSnoops; slot++) begin
+      lapsed[slot] = slot_state[slot] == SlotTagless;
+    end
+  end
+
   ak_snoop_timer #(
       .HOSTS(HOSTS)
   ) u_timer (
@@ -288,6 +298,7 @@ module ak_snoop_resolve
       .sent_valid   (sent_valid),
       .sent_slot    (sent_slot),
       .running      (running),
+      .lapsed       (lapsed),
       .hold         (timeout_wait),
       .read_slot    (read_slot),
       .expired_valid(expired_valid),
@@ -319,12 +330,14 @@ module ak_snoop_resolve
       check_dirty_q        <= 1'b0;
       check_poison_q       <= 1'b0;
       check_timed_out_q    <= 1'b0;
+      check_tagless_q      <= 1'b0;
     end else if (!timeout_wait) begin
       check_live_q         <= !check_stops;
       check_partner_done_q <= check_noted || slot_partner_done[read_slot];
       check_dirty_q        <= check_noted ? outcome_dirty : slot_dirty[read_slot];
       check_poison_q       <= check_noted ? outcome_poison : slot_poison[read_slot];
       check_timed_out_q    <= check_noted ? outcome_timed_out : slot_timed_out[read_slot];
+      check_tagless_q      <= lapsed[read_slot];
     end else if (held_stops) begin
       check_live_q <= 1'b0;
     end
@@ -347,10 +360,11 @@ module ak_snoop_resolve
 
   // A response that has arrived, or waits in the stage as a match, stops the
   // timer. Any other response in the stage is resolved first, so that it is
-  // judged against the tag as it was when it was taken.
+  // judged against the tag as it was when it was taken. A tagless slot holds
+  // a stale tag number, which an arrival must not match.
   assign expired_host = snoop_host(HOSTS, expired_slot);
-  assign expired_live = expired_valid && check_live_q &&
-      !(arrived_q[expired_host] && arrived_tag_q[expired_host] == check_tag_q);
+  assign expired_live = expired_valid && check_live_q && (check_tagless_q ||
+      !(arrived_q[expired_host] && arrived_tag_q[expired_host] == check_tag_q));
   assign expired_answered = r1_valid_q && r1_class == RspMatch && r1_slot == expired_slot;
   assign r1_blocks = r1_valid_q && r1_class != RspMatch;
   assign timeout_fire = expired_live && !expired_answered && !r1_blocks;
@@ -386,7 +400,7 @@ module ak_snoop_resolve
     log_entry = '{class_id: ElogSnoopTimeout, source: SrcHost0, tag: '0, addr: '0};
     if (timeout_fire) begin
       log_entry.source = source_e'(expired_host);
-      log_entry.tag    = HostTagWidth'(check_tag_q);
+      log_entry.tag    = check_tagless_q ? '0 : HostTagWidth'(check_tag_q);
     end else begin
       log_entry.source = source_e'(r1_host_q);
       log_entry.tag    = HostTagWidth'(r1_tag_q);

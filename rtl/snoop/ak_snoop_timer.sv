@@ -12,6 +12,7 @@ module ak_snoop_timer
     input logic [    HOSTS-1:0]                     sent_valid,
     input logic [    HOSTS-1:0][SnoopSlotWidth-1:0] sent_slot,
     input logic [MaxSnoops-1:0]                     running,     // on the link and unanswered
+    input logic [MaxSnoops-1:0]                     lapsed,      // expired whatever its send time
 
     // The engine holds the check for a cycle when it cannot take the timeout.
     input  logic                      hold,
@@ -82,8 +83,10 @@ module ak_snoop_timer
   end
 
   // CHECK
+  // A slot taken without a tag was never sent and has no send time, so it is
+  // over at its first check.
   assign elapsed = now_q - read_stamp_q;
-  assign over    = running[read_slot_q] && elapsed >= StampWidth'(timeout);
+  assign over    = running[read_slot_q] && (lapsed[read_slot_q] || elapsed >= StampWidth'(timeout));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
