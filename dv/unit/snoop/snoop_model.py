@@ -23,8 +23,13 @@ HOST_GRANULES = 1 << 32
 DPA_GRANULES = 1 << 20
 
 # Timeouts and quarantine: a snoop may time out up to this many cycles after
-# SNOOP_TIMEOUT has run out.
+# SNOOP_TIMEOUT has run out, and a snoop to a host with no tag left within
+# this many cycles of taking its slot.
 TIMEOUT_LATENESS = 128
+
+# A host seen out of tags may still have had none a few cycles later, because
+# the model frees tags at containment and a late answer before the engine does.
+TAGLESS_MARGIN = 16
 
 # Cycles after a change at the ports during which the writeback check may
 # still show the old answer.
@@ -88,7 +93,8 @@ class Target:
     kind: int
     addr: int
     tag: int = None
-    state: str = "queued"   # queued, issued, sent, answered, timed_out, timed_out_unlogged
+    # queued, issued, sent, answered, timed_out, timed_out_unlogged, timed_out_tagless
+    state: str = "queued"
     sent_cycle: int = None
     answer_cycle: int = None
     settle_cycle: int = 0
@@ -97,7 +103,7 @@ class Target:
 
     @property
     def resolved(self):
-        return self.state in ("answered", "timed_out", "timed_out_unlogged")
+        return self.state in ("answered", "timed_out", "timed_out_unlogged", "timed_out_tagless")
 
 
 @dataclass
@@ -150,6 +156,11 @@ class HostTags:
         self.timeouts = 0
         self.recent_free = {}   # tag -> cycle it came back
         self.arrivals = []      # (tag, target on the link at arrival) in port order
+        # A tagless timeout names no target. It is given to the first queued
+        # target of the host found at a done.
+        self.tagless_unclaimed = 0
+        self.tagless_total = 0
+        self.exhausted_cycle = None  # last cycle the host was seen with no tag left
 
 
 class SnoopModel:
@@ -203,10 +214,29 @@ class SnoopModel:
                    and all(target.state == "queued" for target in request.targets.values()))
 
     def surely_full(self, host):
-        """The host has no slot or no tag whatever the waiting requests took."""
+        """The host has no slot, or no free tag while one of its tags is surely busy.
+        With every tag quarantined or retired and none busy it still takes
+        targets, without a tag."""
         tags = self.tags[host]
         used = len(tags.busy) + len(tags.quarantined) + len(tags.retired)
-        return self.issued_held(host) >= self.cap or used >= TAGS_PER_HOST
+        unsent = any(target.state == "issued" for target in tags.busy.values())
+        return self.issued_held(host) >= self.cap or (used >= TAGS_PER_HOST and unsent)
+
+    def exhausted(self, host):
+        """Every tag of the host is quarantined or retired."""
+        tags = self.tags[host]
+        return not tags.busy and len(tags.quarantined) + len(tags.retired) >= TAGS_PER_HOST
+
+    def recently_exhausted(self, host, cycle):
+        tags = self.tags[host]
+        if self.exhausted(host):
+            tags.exhausted_cycle = cycle
+        return tags.exhausted_cycle is not None and \
+            cycle - tags.exhausted_cycle <= TIMEOUT_LATENESS + TAGLESS_MARGIN
+
+    def tick(self, cycle):
+        for host in range(self.hosts):
+            self.recently_exhausted(host, cycle)
 
     def free_tags(self, host, cycle, guard=0):
         tags = self.tags[host]
@@ -275,11 +305,15 @@ class SnoopModel:
                              "that matches no request")
         target = min(queued, key=lambda item: item.owner.accept_cycle)
         if target.kind == INV:
-            # Requests to the same hosts take their slots in port order
+            # Requests to the same hosts take their slots in port order. One
+            # that came while the host was out of tags may have gone without.
+            exhausted = self.tags[host].exhausted_cycle
             for request in self.requests.values():
                 earlier = request.targets.get(host)
+                maybe_tagless = exhausted is not None and \
+                    request.accept_cycle <= exhausted + TAGLESS_MARGIN
                 if request.hosts == target.owner.hosts and earlier is not None \
-                        and earlier.state == "queued" \
+                        and earlier.state == "queued" and not maybe_tagless \
                         and request.accept_cycle < target.owner.accept_cycle:
                     raise ModelError(f"host {host} got the snoop of entry {target.owner.entry} "
                                      f"before that of entry {request.entry}, accepted earlier")
@@ -358,6 +392,12 @@ class SnoopModel:
     def timeout_logged(self, cycle, host, tag):
         tags = self.tags[host]
         target = tags.busy.get(tag)
+        # A tagless timeout is logged with tag 0. It is told from a timeout of
+        # tag 0 by the time that snoop has been on the link.
+        if tag == 0 and self.recently_exhausted(host, cycle) and (
+                target is None or target.state not in ("sent", "timed_out_unlogged")
+                or target.arrivals or cycle <= target.sent_cycle + self.timeout):
+            return self.tagless_timeout(host)
         if target is None or target.state not in ("sent", "timed_out_unlogged"):
             raise ModelError(f"timeout logged for host {host} tag {tag}, which has no snoop "
                              "on the link")
@@ -386,6 +426,21 @@ class SnoopModel:
             tags.retired.clear()
         self.timeouts_logged += 1
         return target
+
+    def tagless_timeout(self, host):
+        """A target that took its slot while its host had no tag timed out
+        unsent. It quarantines nothing and does not count as a timeout of the
+        host for the release of quarantined tags."""
+        tags = self.tags[host]
+        queued = sum(1 for target in self.targets_of_host(host) if target.state == "queued")
+        if queued <= tags.tagless_unclaimed:
+            raise ModelError(f"tagless timeout logged for host {host} with {queued} targets "
+                             f"waiting for a tag and {tags.tagless_unclaimed} such timeouts "
+                             "not yet done")
+        tags.tagless_unclaimed += 1
+        tags.tagless_total += 1
+        self.timeouts_logged += 1
+        return None
 
     def overdue(self, cycle, margin):
         """Targets that should have timed out by now."""
@@ -437,6 +492,10 @@ class SnoopModel:
                     and cycle > target.sent_cycle + self.timeout:
                 # Done and its timeout report can leave in either order.
                 target.state = "timed_out_unlogged"
+            tags = self.tags[target.host]
+            if target.state == "queued" and tags.tagless_unclaimed:
+                tags.tagless_unclaimed -= 1
+                target.state = "timed_out_tagless"
             if not target.resolved:
                 raise ModelError(f"{what} done while host {target.host} tag {target.tag} "
                                  f"is {target.state}")
@@ -502,12 +561,16 @@ class SnoopModel:
                 continue
             if target.state == "queued" and target.kind == INV:
                 # A request is live once it has its slots, which one that
-                # waits in its queue has not
+                # waits in its queue has not. A tagless target stops being
+                # live at its timeout, which the model learns only at done.
                 live = True
-                if not target.owner.prompt or cycle <= target.owner.accept_cycle + PROMPT_CYCLES:
+                if not target.owner.prompt or cycle <= target.owner.accept_cycle + PROMPT_CYCLES \
+                        or self.recently_exhausted(host, cycle):
                     certain = False
             elif target.state in ("queued", "issued"):
                 live = True
+                if target.state == "queued" and self.recently_exhausted(host, cycle):
+                    certain = False
             elif target.state == "sent":
                 live = True
                 if cycle >= target.sent_cycle + self.timeout and not target.arrivals:

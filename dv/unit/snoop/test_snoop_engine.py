@@ -15,6 +15,7 @@ LINE_DATA_BITS = 512
 STAMP_BITS = 25
 MAX_CYCLES_DRAIN = 20000
 SIDE_BY_SIDE_MARGIN = 32  # issue and egress of four INV_SETs
+TAGLESS_ACCEPT_MARGIN = 8  # turns lost in the request queues and the done register
 FILTER_RESULT_PORTS = 2
 GRANT_S = 1
 GRANT_E = 2
@@ -119,6 +120,8 @@ class SnoopBench:
                        "done": 0, "setinv_done": 0, "landed": 0, "probes": 0, "refused": 0}
         self.timeout_event_cycles = []
         self.setinv_spans = []      # (id, accept cycle, done cycle) of finished set invalidations
+        self.done_spans = []        # (hosts, line, accept cycle, done cycle) of finished requests
+        self.sent_per_host = [0, 0]
         self.sent_cycles = {}
         self.trace = bool(os.environ.get("SNOOP_TRACE"))
 
@@ -524,8 +527,11 @@ class SnoopBench:
         # completions
         if int(dut.done_valid.value):
             self.counts["done"] += 1
-            self.guarded(model.done, now, int(dut.done_entry.value), int(dut.done_dirty.value),
-                         int(dut.done_poison.value), int(dut.done_timed_out.value))
+            entry = int(dut.done_entry.value)
+            request = self.guarded(model.done, now, entry, int(dut.done_dirty.value),
+                                   int(dut.done_poison.value), int(dut.done_timed_out.value))
+            if request is not None:
+                self.done_spans.append((request.hosts, request.line, request.accept_cycle, now))
         if int(dut.setinv_done_valid.value):
             self.counts["setinv_done"] += 1
             ident = int(dut.setinv_done_id.value)
@@ -560,6 +566,7 @@ class SnoopBench:
             if int(getattr(dut, f"bisnp{host}_sent").value):
                 due, tag = self.egress[host].pop(0)
                 self.counts["sent"] += 1
+                self.sent_per_host[host] += 1
                 self.guarded(model.sent, now, host, tag)
                 if self.trace:
                     self.log.info("cycle %d: host %d sent tag %d", now, host, tag)
@@ -611,6 +618,7 @@ class SnoopBench:
             self.timeout_event_cycles.append(now)
 
         model.prompt_log = self.knobs.elog_ready_prob >= 1.0
+        model.tick(now)
         for target in model.overdue(now, 8 if model.prompt_log else 400):
             self.fail(f"host {target.host} tag {target.tag} sent at cycle {target.sent_cycle} "
                       "never timed out")
@@ -651,6 +659,10 @@ class SnoopBench:
         self.check(counts["timeout_events"] == model.timeouts_logged,
                    f"{counts['timeout_events']} timeout events for {model.timeouts_logged} "
                    "timeouts logged")
+        for host in range(self.hosts):
+            unclaimed = model.tags[host].tagless_unclaimed
+            self.check(unclaimed == 0, f"{unclaimed} tagless timeouts of host {host} "
+                       "matched no done")
         self.check(len(model.expected_logs) == counts["lost"],
                    f"{len(model.expected_logs)} error reports missing "
                    f"({model.expected_logs[:4]}), {counts['lost']} counted lost")
@@ -884,47 +896,135 @@ async def test_quarantine_release(dut):
 
 @cocotb.test()
 async def test_tag_retirement(dut):
-    """Retired tags run out, snoops to the host stop, and containment brings the tags back."""
+    """A host that has lost every tag to timeouts: its snoops time out unsent within
+    128 cycles of taking their slots, quarantine and release nothing, and leave the
+    other host alone. A late answer to a quarantined tag and containment bring
+    snoops with tags back."""
     bench = SnoopBench(dut)
-    await bench.start(timeout=30, quarantine=0)
+    await bench.start(timeout=30, quarantine=2)
     model = bench.model
-    bench.plan_override = lambda target: []
-    # the queue of host 0 never fills, so requests to host 1 can follow
+    tags = model.tags[0]
+    bound = TIMEOUT_LATENESS + TAGLESS_ACCEPT_MARGIN
+
+    # host 0 goes silent until every tag is quarantined or retired
+    bench.plan_override = lambda target: [] if target.host == 0 else None
     bench.knobs = Knobs(request_prob=0.8, host_masks=[1], probe_prob=0.2,
                         queue_limit=REQUEST_QUEUE_DEPTH - 1)
     bench.generate = True
-    await bench.wait_for(lambda: len(model.tags[0].retired) >= 256, 20000,
-                         "every tag of host 0 to retire")
+    await bench.wait_for(lambda: model.exhausted(0), 20000, "every tag of host 0 to be lost")
     bench.generate = False
-    await bench.cycles(300)
-    bench.check(model.issued_held(0) == 0, "host 0 still has snoops with every tag retired")
+    await bench.wait_for(lambda: not bench.outstanding(), 2000,
+                         "the snoops still waiting for host 0")
+    await bench.cycles(20)
+    bench.check(len(tags.quarantined) == 2 and len(tags.retired) == 254,
+                f"host 0 has {len(tags.quarantined)} tags quarantined and {len(tags.retired)} "
+                "retired, expected 2 and 254")
+    held = dict(tags.quarantined)
+    sent_to_host0 = bench.sent_per_host[0]
+    sent_to_host1 = bench.sent_per_host[1]
+    tagless_before = tags.tagless_total
+    spans_before = len(bench.done_spans)
+    setinv_spans_before = len(bench.setinv_spans)
 
-    # a request to host 0 now waits in the engine, and requests to host 1 go past it
-    if model.waiting(1) < REQUEST_QUEUE_DEPTH:
-        bench.script(hosts=1, excl=0, land=1)
+    # further snoops to host 0 time out unsent, alone, paired and as INV_SET
+    set_index = 0x1B3 & (bench.filter_sets - 1)
+    tagless_expected = 6 + 1
+    for _ in range(6):
+        bench.script(hosts=1, excl=random.choice([0, 1]), land=1)
+    bench.script_setinv(set_index, hosts=1)
     if bench.hosts == 2:
-        bench.plan_override = lambda target: [] if target.host == 0 else None
-        bench.knobs = Knobs(answer_delay=(1, 10), probe_prob=0.2)
-        for _ in range(8):
+        for _ in range(6):
             bench.script(hosts=2, excl=0, land=1)
-    await bench.cycles(200)
-    waiting = [request for request in model.requests.values() if request.hosts == 1]
-    bench.check(waiting and all(request.targets[0].state == "queued" for request in waiting),
-                "request to host 0 sent with every tag retired")
+        for _ in range(2):
+            bench.script(hosts=3, excl=0, land=1)
+        bench.script_setinv(set_index ^ 1, hosts=3)
+        tagless_expected += 3
+    await bench.wait_for(lambda: not bench.outstanding(), 2000, "the snoops to a host with no tag")
+    tagless_lines = [line for hosts, line, _, _ in bench.done_spans[spans_before:] if hosts & 1]
+    bench.check(bench.sent_per_host[0] == sent_to_host0,
+                f"{bench.sent_per_host[0] - sent_to_host0} snoops sent to host 0 with no tag")
+    bench.check(tags.tagless_total - tagless_before == tagless_expected,
+                f"{tags.tagless_total - tagless_before} tagless timeouts, "
+                f"expected {tagless_expected}")
+    spans = [(accept, done) for hosts, _, accept, done in bench.done_spans[spans_before:]
+             if hosts & 1]
+    spans += [(accept, done) for _, accept, done in bench.setinv_spans[setinv_spans_before:]]
+    slowest = max((done - accept for accept, done in spans), default=0)
+    bench.check(len(spans) == tagless_expected and slowest <= bound,
+                f"{len(spans)} snoops to host 0 done, the slowest {slowest} cycles after "
+                f"acceptance, expected {tagless_expected} within {bound}")
     if bench.hosts == 2:
-        bench.check(not bench.scripted and bench.offer is None
-                    and not any(request.hosts == 2 for request in model.requests.values()),
-                    "requests to host 1 held up behind a host with no tag")
+        bench.check(bench.sent_per_host[1] - sent_to_host1 == 6 + 2 + 1,
+                    f"{bench.sent_per_host[1] - sent_to_host1} snoops sent to host 1, "
+                    "expected 9")
+
+    # nothing was quarantined or released: the two quarantined lines still are,
+    # the lines of the tagless snoops are not
+    bench.check(dict(tags.quarantined) == held, "tagless timeouts changed the quarantine")
+    bench.knobs = Knobs(probe_prob=0.0)
+    bench.probe_results = []
+    probes = [(item.line, 1) for item in held.values()] + \
+        [(line, 0) for line in tagless_lines]
+    for line, _ in probes:
+        bench.probe_queue.append((0, line))
+    await bench.wait_for(lambda: not bench.probe_queue, 100, "the writeback checks")
+    await bench.cycles(2)
+    seen = [result[2] for result in bench.probe_results[:len(probes)]]
+    expected = [(0, quarantined) for _, quarantined in probes]
+    bench.check(seen == expected, f"writeback checks after tagless timeouts (live, quarantined) "
+                f"{seen}, expected {expected}")
+
+    # a late answer frees a quarantined tag, and the next snoops go out with it
+    late_tag, other_tag = sorted(held)
+    bench.plan_override = None
+    bench.plans[0].append(Plan(bench.cycle, late_tag, RSP_I, purpose="late"))
+    await bench.wait_for(lambda: ("late", "late") in bench.rsp_classes, 50,
+                         "the late answer to be taken")
+    done_before = len(bench.done_spans)
+    for _ in range(4):
+        bench.script(hosts=1, excl=0, land=1)
+    await bench.wait_for(lambda: not bench.outstanding(), 1000, "snoops with the freed tag")
+    used = {tag for (host, tag) in bench.sent_cycles if host == 0}
+    bench.check(bench.sent_per_host[0] - sent_to_host0 == 4 and late_tag in used,
+                f"{bench.sent_per_host[0] - sent_to_host0} snoops sent to host 0 after its tag "
+                f"{late_tag} was freed, expected 4")
+    bench.check(len(bench.done_spans) - done_before == 4 and tags.tagless_total -
+                tagless_before == tagless_expected, "snoops after the freed tag timed out")
+
+    # the freed tag times out again, and the host is out of tags once more
+    bench.plan_override = lambda target: [] if target.host == 0 else None
+    bench.script(hosts=1, excl=0, land=1)
+    await bench.wait_for(lambda: not bench.outstanding(), 1000, "the freed tag to time out")
+    bench.check(model.exhausted(0), "host 0 has a tag after its last tag timed out")
+    bench.script(hosts=1, excl=0, land=1)
+    await bench.wait_for(lambda: not bench.outstanding(), 1000, "one more tagless snoop")
+    bench.check(tags.tagless_total - tagless_before == tagless_expected + 1,
+                "snoop after the freed tag timed out again was not tagless")
+    bench.knobs = Knobs(probe_prob=0.0)
+    bench.probe_results = []
+    for item in tags.quarantined.values():
+        bench.probe_queue.append((0, item.line))
+    await bench.wait_for(lambda: not bench.probe_queue, 100, "the writeback checks")
+    await bench.cycles(2)
+    seen = [result[2][1] for result in bench.probe_results]
+    bench.check(len(seen) == len(tags.quarantined) and all(seen),
+                f"quarantined lines of host 0 answer {seen}")
+    bench.check(other_tag in tags.quarantined or other_tag in tags.retired,
+                f"tag {other_tag} neither quarantined nor retired")
 
     # containment returns the retired tags
     bench.check_refusals = False
     bench.plan_override = None
     bench.knobs = Knobs(request_prob=0.3, host_masks=[1], answer_delay=(1, 10))
+    sent_to_host0 = bench.sent_per_host[0]
     bench.set_contained((1, 1))
     bench.generate = True
     await bench.cycles(2000)
     await bench.drain()
     bench.check(bench.counts["done"] >= 200, f"only {bench.counts['done']} requests done")
+    bench.check(bench.sent_per_host[0] - sent_to_host0 >= 200,
+                f"only {bench.sent_per_host[0] - sent_to_host0} snoops sent to host 0 after "
+                "containment")
     bench.finish()
 
 
