@@ -22,12 +22,13 @@ loaded in reset, so nothing searches the slots for a free one.
    "``ak_snoop_engine``", "acceptance, slot table, slot release, set invalidation, done, events, writeback check of live slots"
    "``ak_snoop_resolve``", "response stage and its checks, dirty landing, arrivals, expiry read, timeout decision, resolution of one target a cycle, error log queue"
    "``ak_snoop_requests``", "request queues, one per set of target hosts, and the choice of the request that takes its slots"
-   "``ak_snoop_host_tags``", "one per host: tag table, free tags, quarantine table, its writeback check and the regrants that end it, recycling of retired tags"
+   "``ak_snoop_host_tags``", "one per host: tag table, free tags, count of busy tags, quarantine table, its writeback check and the regrants that end it, recycling of retired tags"
    "``ak_snoop_issue``", "one per host: reverse translation stage, issue queue into egress, queue of slots waiting for ``sent``"
    "``ak_snoop_timer``", "in ``ak_snoop_resolve``: send time per slot, one slot checked a cycle"
    "``ak_snoop_free_list``", "free list loaded in reset, one take and one return a cycle"
    "``ak_snoop_engine_chk``", "bound checker of the engine"
    "``ak_snoop_resolve_chk``", "bound checker of the expiry registers"
+   "``ak_snoop_host_tags_chk``", "bound checker of the busy count and the tagless flag"
 
 The slot table is held in ``ak_snoop_engine`` and read by ``ak_snoop_resolve``
 through flat ports. The resolve module returns the resolved slot and the
@@ -50,9 +51,10 @@ Normal operation
 - A request enters a queue of its own set of targets (host 0, host 1 or
   both). Each queue holds as many requests as a host has slots (32 in the 2H
   build, 64 in the 1H build, parameter ``WAIT_DEPTH``). It takes its slots
-  when every target host offers a slot and a tag. One request a cycle takes its slots, chosen in turn among
-  the queue heads that fit, so a host with no free slot or tag holds up only
-  the requests that include it. Requests to the same set of targets take
+  when every target host offers a slot and a tag, or a slot while the host
+  is tagless (see Quarantine). One request a cycle takes its slots, chosen
+  in turn among the queue heads that fit, so a host with no free slot or tag
+  holds up only the requests that include it. Requests to the same set of targets take
   their slots in port order. A request whose queue is empty takes its slots
   in the cycle of its handshake when it fits.
 - ``req_ready`` is low only while the queue of ``req.hosts`` is full. The
@@ -182,16 +184,49 @@ of another line of the set still fails the holder check in the tracker.
 
 Retired tags are never used again while the host is not contained. While
 ``CONTAIN`` is set for the host, a sweep returns one retired tag a cycle to
-the free list, after any tag freed by a response in that cycle. Without
-containment a host that keeps timing out retires its tags one by one, and
-once all 256 are busy, quarantined or retired, snoops to that host wait.
+the free list, after any tag freed by a response in that cycle.
+
+Tagless snoops
+--------------
+
+A host that keeps timing out loses a tag to every timeout. We call a host
+tagless while it has no free tag and no busy one, so that all 256 of its
+tags are quarantined or retired. Each host keeps a count of its busy tags,
+raised by a take with a tag and lowered by a matching response or a
+timeout, and the host is tagless while its free list is empty and that
+count is zero. Nothing searches the tag table for it.
+
+A tagless host still offers its slots. A target that takes a slot of a
+tagless host takes no tag and goes into the state ``SlotTagless`` instead of
+the issue queue, so it never reaches egress and reports no ``sent`` and no
+``snoop_sent``. The timer counts it as running and over its timeout at its
+first check, whatever the send time held for the slot. Its timeout is
+resolved as any other, so the tracker sees an ordinary timeout and
+``snoop_timeout`` pulses, with these differences:
+
+- ``ElogSnoopTimeout`` carries tag 0.
+- No quarantine entry is written and the host's timeout count does not
+  advance, so no quarantined tag is released by it.
+- An arrival on the host port does not stop it, because the slot holds a
+  stale tag number.
+
+The timer reaches the slot within one round of 64 checks plus one cycle for
+every timeout held in that round, so the target is resolved within 128
+cycles of taking its slot. While it waits it is live in the writeback check
+like any other slot.
+
+A tag freed by a late response, or returned by the sweep while the host is
+contained, ends the tagless state in the next cycle, and the following
+snoops to the host take tags again. A host that has a busy tag but no free
+one is not tagless, so its snoops wait for a tag as before.
 
 Set invalidation
 ----------------
 
 We keep four set invalidation contexts, one per lock entry of the filter.
 The request names its context in ``id``, and ``setinv.req_ready`` is low
-only while that context is live or a target host offers no slot or tag. A
+only while that context is live or a target host offers no slot, or no tag
+while it is not tagless. A
 set invalidation takes one slot and one tag per target host and goes ahead
 of the request queues in the same cycle. A context holds, per host, its slot
 and whether the host is still pending or timed out.
@@ -228,9 +263,11 @@ response to the granted request through egress, the host and ingress.
 Events
 ------
 
-``snoop_sent`` pulses once for every ``sent`` report. Both hosts can report in
+``snoop_sent`` pulses once for every ``sent`` report, so a tagless snoop
+never counts. Both hosts can report in
 one cycle, so a second report waits in a small backlog and is counted in a
-later cycle. ``snoop_timeout`` pulses in the cycle after a timeout is taken.
+later cycle. ``snoop_timeout`` pulses in the cycle after a timeout is taken, tagless
+ones included.
 
 Ports
 -----
@@ -267,8 +304,17 @@ timeout must answer quarantined until a late answer frees its tag or a grant
 covers it (``timed_out_line_quarantined``), and a check of a line granted
 since must not (``regranted_line_passes``). A cover point records a grant of
 a line that the newest timeout covers.
+For tagless slots it checks that egress is never given one and never reports
+one sent, that a target is taken without a tag only while its host is
+tagless, that a tagless slot is resolved only by a timeout that quarantines
+nothing, and that it is resolved within 128 cycles of its take
+(``tagless_within_bound``).
 ``ak_snoop_resolve_chk``, bound in the same file, requires the registers read
 for the expired slot to agree with the slot table whenever a timeout is judged.
+``ak_snoop_host_tags_chk``, bound in the same file, recounts the busy and
+free entries of the tag table every cycle and requires the busy count, the
+free list and the tagless flag to agree with them, and a take without a tag
+to find no tag free or busy.
 ``ak_snoop_requests_chk``, bound in the same file, checks that at most one
 request takes its slots a cycle and only with room at every target, that no
 cycle passes without a take while a request fits, that a set with an empty
@@ -288,7 +334,8 @@ constraints and request queues of 4, the engine takes about 110,600 cells and 23
 whole cap, which adds 84 requests of 47 bits in the 2H build and 60 in the
 1H build, about 3,900 and 2,800 flops. This is counted from the widths, and
 the engine has not been synthesized again since, nor with the four set
-invalidation contexts and their slot compares. With ideal clocks the worst path
+invalidation contexts and their slot compares, nor with the tagless path
+(a busy count of 9 bits per host and one expiry register). With ideal clocks the worst path
 between registers has 176 ps to spare in 2H (request queue count to the
 reverse translation stage) and 247 ps in 1H (an arrival to the slot's arrival
 count). The paths from the response stage into the slot free lists and tag
@@ -317,7 +364,7 @@ ingress, line buffer, error log and the filter's results. The jobs
    "``test_timeouts_and_late_responses``", "silent hosts, late answers, the timeout window, an answer held in the stage by a long landing, answers held in ingress for three timeouts"
    "``test_answer_in_timeout_check``", "answers whose arrival reaches the engine in the cycle their slot's timeout is compared or judged, with and without the answer itself held in ingress"
    "``test_quarantine_release``", "release after ``QUARANTINE`` further timeouts, late answer to a released tag, no reuse of a released tag"
-   "``test_tag_retirement``", "all 256 tags retired, snoops to the host stop while those to the other host go on, containment brings the tags back"
+   "``test_tag_retirement``", "all 256 tags lost to timeouts with ``QUARANTINE`` = 2, then ``INV`` alone and paired and ``INV_SET`` to that host time out unsent within 128 cycles with tag 0 and leave the quarantine as it was, snoops to the other host go on, a late answer frees a quarantined tag that the next snoops use, the freed tag times out again, containment brings the retired tags back"
    "``test_bad_responses``", "unknown tags, reserved states, dirty data from sharers and for ``INV_SET``, error log backpressure"
    "``test_set_invalidation``", "``INV_SET`` answered, refused data, timed out, quarantined for every line of the set, late answer, set invalidations among requests"
    "``test_set_invalidations_side_by_side``", "four ``INV_SET`` live at once to a silent host, all done within one timeout of the first acceptance"
@@ -335,6 +382,14 @@ slots, and allows a refusal only while at least 4 requests of that set are not
 yet issued. The model judges a response's timing from its arrival, and relies
 on the error log being always ready in the tests with timeouts, so that a
 timeout is reported in the cycle after it is taken.
+
+A tagless timeout names no target. The model accepts one, logged with tag 0,
+while the host has been seen tagless within the last 144 cycles, and gives
+it to the next done that finds a target of that host still waiting for a
+tag. It tells a tagless timeout from a timeout of tag 0 by whether the snoop
+with tag 0 has been on the link for ``SNOOP_TIMEOUT``. Around tagless
+timeouts it checks neither the order in which the waiting requests to that
+host take their slots nor the writeback check of their lines.
 
 Limits
 ------
