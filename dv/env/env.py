@@ -98,6 +98,7 @@ class DcohEnv:
             self.model.trace = self.log.debug
         self.errors = []
         self.model.on_problem = self.error
+        self.model.on_tagless = self.on_tagless_timeout
         self.cycle = 0
         self.in_reset = True
         self.watchdog_cycles = watchdog_cycles
@@ -314,6 +315,12 @@ class DcohEnv:
     def expect_snoop_timeout(self, host, snoop):
         self.timeouts_expected += 1
         self.model.log(spec.ELOG_SNOOP_TIMEOUT, host, snoop.tag, None)
+
+    def on_tagless_timeout(self, host, line):
+        """The host's snoop of the line timed out unsent, so the host no
+        longer holds the line as far as the block is concerned."""
+        self.timeouts_expected += 1
+        self.host[host].lose_line(line, self.cycle)
 
     def on_memory_write(self, line, data, poison):
         channel = self.memory[spec.mem_channel(line)]

@@ -296,6 +296,20 @@ class HostAgent:
         """Send a WR_EVICT of the line just ahead of the answer to its next INV."""
         self.cross_plan.add(line)
 
+    def answer_late(self, snoop):
+        """Answer a silent snoop now, long after its timeout."""
+        snoop.late = True
+        snoop.answer = spec.RSP_I
+        self.retired_tags.discard(snoop.tag)
+        self.send_birsp(snoop.tag, spec.RSP_I, 0, False, snoop)
+
+    def lose_line(self, line, cycle):
+        """The block dropped the host from the line without a snoop, and may
+        write it from this cycle on."""
+        if self.cache.drop(line) is not None:
+            self.env.on_drop(self.host, line)
+        self._close_windows(line, cycle)
+
     def hold_snoops(self):
         self.config.snoop_hold = True
 

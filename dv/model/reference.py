@@ -146,6 +146,9 @@ class DcohModel:
         self.quarantine_limit = spec.QUARANTINE_RESET
         self.filter_sets = spec.FILTER_SETS
         self.quarantined = []  # Quarantine
+        self.retired = [set(), set()]  # per host, released tags not used again while it is not contained
+        self.tagless_timeouts = 0
+        self.on_tagless = None  # callable(host, line), for a snoop timed out without a tag
         self.lines = {}  # line -> LineState
         self.problems = []
         self.on_problem = self.problems.append
@@ -195,6 +198,8 @@ class DcohModel:
         self.expected_log.append(LogEntry(klass, source, tag, addr, optional))
         if self.contain_mask >> klass & 1 and source < 3:
             self.contained[source] = True
+            if source < len(self.retired):
+                self.retired[source].clear()
 
     # INGRESS
     def accept(self, req, cycle):
@@ -288,6 +293,10 @@ class DcohModel:
             req = state.waiting[0]
             effect = self._settle(line, state, skip=req, taker=req)
             targets = self._snoop_targets(req, state)
+            for host in sorted(targets):
+                if host < len(self.retired) and self.tags_exhausted(host):
+                    self._tagless_timeout(line, state, host, effect)
+                    targets.discard(host)
             if targets:
                 req.waiting_on = tuple(sorted(targets))
                 return
@@ -334,6 +343,7 @@ class DcohModel:
         release.stale = kind == "writeback" and self.is_quarantined(host, line)
         state.releases.append(release)
         self._advance(line)
+        self._advance_exhausted(host)
 
     # QUARANTINE
     def snoop_timed_out(self, host, tag, line=None, set_index=None):
@@ -341,13 +351,44 @@ class DcohModel:
         quarantined tags are released after enough further timeouts."""
         for entry in self.quarantined:
             entry.further += 1
-        self.quarantined = [entry for entry in self.quarantined if entry.further < self.quarantine_limit]
+        kept = []
+        for entry in self.quarantined:
+            if entry.further < self.quarantine_limit:
+                kept.append(entry)
+            elif not self.contained[entry.host]:
+                self.retired[entry.host].add(entry.tag)
+        self.quarantined = kept
         self.quarantined.append(Quarantine(host, tag, line, set_index))
 
     def late_answer(self, host, tag):
         self.quarantined = [
             entry for entry in self.quarantined if (entry.host, entry.tag) != (host, tag)
         ]
+
+    def tags_lost(self, host):
+        """Snoop tags of the host that are quarantined or retired."""
+        held = sum(1 for entry in self.quarantined if entry.host == host)
+        return held + len(self.retired[host])
+
+    def tags_exhausted(self, host):
+        return self.tags_lost(host) >= spec.SNOOP_TAGS
+
+    def _advance_exhausted(self, host):
+        """Once the host has lost its last tag, every request that waits for
+        its snoop takes the timeout without one."""
+        if not self.tags_exhausted(host):
+            return
+        for line, state in list(self.lines.items()):
+            if state.waiting and host in state.waiting[0].waiting_on:
+                self._advance(line)
+
+    def _tagless_timeout(self, line, state, host, effect):
+        """The outcome of a timeout, with nothing quarantined or released."""
+        self._apply_release(line, state, Release(host, "poison"), effect)
+        self.log(spec.ELOG_SNOOP_TIMEOUT, host, 0, None)
+        self.tagless_timeouts += 1
+        if self.on_tagless is not None:
+            self.on_tagless(host, line)
 
     def _quarantine_covers(self, entry, host, line):
         return entry.host == host and (entry.line == line or entry.set_index == line % self.filter_sets)
@@ -619,6 +660,7 @@ class DcohModel:
                 self.undefined.add(line)
         self.lines.clear()
         self.quarantined.clear()
+        self.retired = [set(), set()]
         self.line_outstanding.clear()
         self.contained = [False, False, False]
         self.contain_mask = 0
