@@ -44,7 +44,9 @@ its own parts. The checks of the testbench's own models and files derive from
   handshake of each message, in the order of the specification. Allocated
   requests take effect in commit order, which the testbench reads from the
   tracker's commit monitor, so final memory is the serial application of the
-  committed requests.
+  committed requests. Once a host has lost all 256 snoop tags to timeouts,
+  every snoop the model would have it take times out at once without a
+  BISnp, and the host agent drops the line from its cache.
 - One host agent per port drives Req, RwD and BIRsp with credits and takes
   NDR, DRS and BISnp with random ready and random credit return. It counts
   the request and writeback credits of Req and RwD apart, sends ``EVICT`` and
@@ -165,6 +167,10 @@ Tests
    "``test_gap_registers``", "``test_quarantine_clamped_to_depth``", "1H, 2H", "``QUARANTINE`` reads back clamped to the quarantine table's depth (64 in 1H, 32 in 2H)"
    "", "``test_quarantine_late_response_after_clamp``", "1H, 2H", "with ``QUARANTINE`` written as 255, a late answer after the depth less one further timeouts is logged as late, not as an unknown tag"
    "", "``test_event_in_clear_cycle``", "1H, 2H", "memory reads and writes, the table read of an ``RD_S`` and the table write of a flip are issued at a sweep of cycles around an ``EVENT_CLEAR`` write, timed by their AR or AW. Table accesses must go from not counted to counted at the same offset as memory accesses, as an event of the clear's own cycle is counted after it"
+   "``test_gap_snoop_tags``", "``test_writes_past_lost_snoop_tags``", "1H, 2H", "with ``SNOOP_TIMEOUT`` 60, ``QUARANTINE`` 1 and ``CONTAIN_MASK`` 0, host 0 takes 268 lines shared and answers no snoop, and lane 1 writes each line in full, 24 cycles apart so that the log drain keeps up. Host 0 takes 256 ``INV`` with distinct tags and no BISnp after them, every write is answered within the response bound, each line holds its write's data or poison, and 268 timeouts are logged and counted"
+   "", "``test_late_answer_frees_lost_tag``", "1H, 2H", "the same, with the 256th ``INV`` sent alone so that its tag is the one left quarantined. The last 12 writes and an atomic time out without a BISnp, set ``IRQ_STATUS.SNOOP_TIMEOUT`` again and poison the atomic. Host 0 then answers the quarantined ``INV`` late, which is logged as late, and the next write to a line it holds sends a BISnp with that tag, which host 0 answers, and stores its data"
+   "", "``test_other_host_snooped_while_tags_lost``", "2H", "after the same exhaustion, host 0 writes a line that host 1 holds modified while host 1's atomic meets a line that host 0 holds. Host 1 takes and answers its ``INV`` and the write stores its data, while the atomic times out without a BISnp and returns poison"
+   "", "``test_model_tagless_timeouts``", "2H", "the reference model's rule for a host with no snoop tag left, on hand-made cases"
 
 The tests that need bigger runs than CI allows take their sizes from module
 constants. The directed protocol cases in ``dv/tests/cases`` were drawn from
