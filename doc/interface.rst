@@ -707,11 +707,11 @@ Timeouts and quarantine
   quarantined or retired, a snoop to h is not sent. It takes its slot
   without a tag and times out within 128 cycles of taking it, with the
   outcome of a timeout of that snoop (the line poisoned for ``INV``, h
-  dropped from the filter, ``ElogSnoopTimeout`` logged with tag 0 and
-  ``IRQ_STATUS.SNOOP_TIMEOUT`` set), except that nothing is quarantined
-  and no quarantined tag is released by it. A snoop to h is sent again as
-  soon as a late response frees a tag or containment returns the retired
-  ones. A request that must snoop a silent host is therefore answered
+  dropped from the filter, ``ElogSnoopTimeout`` logged with tag 0,
+  ``IRQ_STATUS.SNOOP_TIMEOUT`` set and event 6 counted, but not event 5),
+  except that nothing is quarantined and no quarantined tag is released by
+  it. A snoop to h is sent again as soon as a late response frees a tag or
+  containment returns the retired ones. A request that must snoop a silent host is therefore answered
   within the response bound whether or not software contains the host.
 - A response with an unknown tag, a reserved state, dirty data from a host
   that the filter records as a sharer only, or data for ``INV_SET`` is logged
