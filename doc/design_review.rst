@@ -13,7 +13,7 @@ covers the case. Every test named there runs in CI (``make test``).
 Later findings are in the same table. B1 to B4 come from a review of the
 registered bias answer (one added cycle between the bias cache and the
 tracker's link stage), made before its RTL was written by a reader who had only
-the specification and a one-page note of the stage. G1 to G16 are gaps found in
+the specification and a one-page note of the stage. G1 to G17 are gaps found in
 the built design by tests and probes.
 
 .. list-table::
@@ -465,3 +465,20 @@ the built design by tests and probes.
        message model (Protocol models), which loses the writeback with its
        ``GRANT_ENDS_QUARANTINE`` switch cleared, and
        ``test_protocol_cases.test_grant_after_set_timeout``.
+   * - G17
+     - A host that stopped answering snoops lost a tag to every timeout.
+       After 256 timeouts every tag was quarantined or retired, and without
+       containment every later request that had to snoop that host waited
+       with no bound.
+     - High
+     - While a host has no free tag and no snoop outstanding, a snoop to it
+       takes its slot without a tag, is never sent and times out within 128
+       cycles, with the outcome of a timeout logged with tag 0. Nothing is
+       quarantined or released by it. A late response or containment gives
+       the host tags again. The rule is in the Timeouts and quarantine
+       section of the specification.
+     - ``test_gap_snoop_tags`` (both builds), which failed before the fix,
+       ``test_snoop_engine.test_tag_retirement``, and the engine checker's
+       ``tagless_within_bound``, ``tagless_times_out``,
+       ``tagless_slot_not_issued`` and ``tagless_slot_not_sent`` with the
+       tag table recount of ``ak_snoop_host_tags_chk``.

@@ -200,13 +200,10 @@ only compute parameters.
   ingress fill queue, the tracker's link-stage flags from the wake-up
   registers, and in 1H the accelerator's read order. `doc/implementation.rst`
   lists the groups of the runs.
-- Found by probes, not yet fixed and with no test in the suite: a host that
-  stops answering snoops runs out of snoop tags after 256 timeouts unless
-  software contains it, and later requests that must snoop it then wait
-  with no bound. With `INT_RESERVE` at 0, a flip that must invalidate a held
-  line can wait forever behind lock waiters that hold every tracker entry.
-  Event 2 also counts atomics whose line is poisoned, which execute
-  nothing.
+- Found by probes, not yet fixed and with no test in the suite: with
+  `INT_RESERVE` at 0, a flip that must invalidate a held line can wait
+  forever behind lock waiters that hold every tracker entry. Event 2 also
+  counts atomics whose line is poisoned, which execute nothing.
 - The layout target (`make pnr`), the equivalence check of a routed netlist
   and the gate-level checks are not written.
 - The unit benches (`dv/unit`) still start their clocks high and drive
