@@ -44,6 +44,7 @@ bind ak_tracker ak_tracker_chk #(
     .merge_done_entry    (merge_done_entry),
     .merge_staged        (u_coherence.merge_staged_q),
     .merge_staged_target (u_coherence.merge_target_q),
+    .merge_staged_second (u_coherence.u_merge_stage.merge_second_q),
     .merge_first_taken   (u_coherence.merge_taken_q),
     .merge_second_taken  (u_coherence.merge_second_taken),
     .merge_first_judge   (u_coherence.first_judge),

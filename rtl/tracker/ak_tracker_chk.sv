@@ -59,6 +59,7 @@ module ak_tracker_chk
     input logic [NumMergePorts-1:0][EntryWidth-1:0] merge_done_entry,
     input logic [     NumLanes-1:0]                 merge_staged,
     input logic [     NumLanes-1:0][EntryWidth-1:0] merge_staged_target,
+    input logic [     NumLanes-1:0]                 merge_staged_second,
     input logic [     TRACKERS-1:0]                 merge_first_taken,
     input logic [     TRACKERS-1:0]                 merge_second_taken,
     input logic [     TRACKERS-1:0]                 merge_first_judge,
@@ -104,7 +105,7 @@ module ak_tracker_chk
     input filter_pass_t [      FilterBanks-1:0] pass,
     input logic         [FilterResultPorts-1:0] result_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input filter_result_t [FilterResultPorts-1:0] result,  // entry only
+    input filter_result_t [FilterResultPorts-1:0] result,  // entry, status and snoops only
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       snoop_valid,
     input logic       snoop_ready,
@@ -1043,5 +1044,123 @@ module ak_tracker_chk
   park_stale_released :
   cover property (@(posedge clk) disable iff (!rst_n)
       park_event_valid && park_event_release && !release_kept[IndexWidth'(park_event_entry)]);
+
+  // MERGES BESIDE A PASS
+  // A merge decided in the cycle of its target's pass is staged one cycle
+  // later. It is allowed only when the pass keeps the target waiting for the
+  // writer's host: a second place needs a snoop of that host, a first place
+  // needs that host to be the exclusive holder.
+  localparam int unsigned CoverCountWidth = 16;
+
+  logic [FilterResultPorts-1:0]                 pass_done_q;
+  logic [FilterResultPorts-1:0][EntryWidth-1:0] pass_entry_q;
+  logic [FilterResultPorts-1:0][  NumHosts-1:0] pass_snoop_hosts_q;
+  logic [FilterResultPorts-1:0][  NumHosts-1:0] pass_snoop_excl_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_done_q <= '0;
+    end else begin
+      for (int port = 0; port < FilterResultPorts; port++) begin
+        pass_done_q[port] <= result_valid[port] && result[port].status == PassDone;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < FilterResultPorts; port++) begin
+      pass_entry_q[port]       <= result[port].entry;
+      pass_snoop_hosts_q[port] <= result[port].snoop_hosts;
+      pass_snoop_excl_q[port]  <= result[port].snoop_excl;
+    end
+  end
+
+  logic                merge_after_quiet_pass;
+  logic [TRACKERS-1:0] quiet_merge;  // second place staged at a pass that does not snoop it
+
+  always_comb begin
+    merge_after_quiet_pass = 1'b0;
+    quiet_merge            = '0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int port = 0; port < FilterResultPorts; port++) begin
+        if (merge_staged[lane] && pass_done_q[port] &&
+            pass_entry_q[port] == merge_staged_target[lane]) begin
+          merge_after_quiet_pass = merge_after_quiet_pass || (merge_staged_second[lane] ?
+              !pass_snoop_hosts_q[port][lane] : !pass_snoop_excl_q[port][lane]);
+        end
+        if (merge_staged[lane] && merge_staged_second[lane] && result_valid[port] &&
+            result[port].status == PassDone && result[port].entry == merge_staged_target[lane] &&
+            !result[port].snoop_hosts[lane]) begin
+          quiet_merge[IndexWidth'(merge_staged_target[lane])] = 1'b1;
+        end
+      end
+    end
+  end
+
+  merge_beside_pass_snooped :
+  assert property (@(posedge clk) disable iff (!rst_n) !merge_after_quiet_pass)
+  else $error("ak_tracker: a merge was decided with a pass that does not wait for its writer");
+
+  // QUIET PASS COVERS
+  // A second place staged in the cycle of a pass that snoops no one of its
+  // host, and its target holding every step until the merge is done.
+  logic [TRACKERS-1:0] quiet_target_q;
+  logic [TRACKERS-1:0] quiet_stepped_q;
+  logic [TRACKERS-1:0] quiet_pushed;
+  logic                quiet_held;
+
+  always_comb begin
+    quiet_pushed = '0;
+    for (int port = 0; port < NumPushPorts; port++) begin
+      if (push_valid[port]) begin
+        quiet_pushed[IndexWidth'(push_entry[port])] = 1'b1;
+      end
+    end
+    quiet_held = 1'b0;
+    for (int port = 0; port < NumMergePorts; port++) begin
+      quiet_held = quiet_held || (merge_done_valid[port] &&
+          quiet_target_q[IndexWidth'(merge_done_entry[port])] &&
+          !quiet_stepped_q[IndexWidth'(merge_done_entry[port])] &&
+          !quiet_pushed[IndexWidth'(merge_done_entry[port])]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_target_q  <= '0;
+      quiet_stepped_q <= '0;
+    end else begin
+      quiet_target_q  <= quiet_target_q | quiet_merge;
+      quiet_stepped_q <= (quiet_stepped_q | (quiet_target_q & quiet_pushed)) & ~quiet_merge;
+      for (int port = 0; port < NumRetirePorts; port++) begin
+        if (retire_valid[port]) begin
+          quiet_target_q[IndexWidth'(retire_entry[port])]  <= 1'b0;
+          quiet_stepped_q[IndexWidth'(retire_entry[port])] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  second_merge_at_quiet_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) quiet_merge != '0);
+
+  quiet_target_held_to_landing :
+  cover property (@(posedge clk) disable iff (!rst_n) quiet_held);
+
+  // The testbench reads these counts to tell which trial reached the covers.
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the testbench only
+  logic [CoverCountWidth-1:0] quiet_merge_count_q;
+  logic [CoverCountWidth-1:0] quiet_held_count_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_merge_count_q <= '0;
+      quiet_held_count_q  <= '0;
+    end else begin
+      quiet_merge_count_q <= quiet_merge_count_q + CoverCountWidth'(quiet_merge != '0);
+      quiet_held_count_q  <= quiet_held_count_q + CoverCountWidth'(quiet_held);
+    end
+  end
 
 endmodule
