@@ -4,6 +4,7 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from env import DcohEnv, traffic
 from env.accel_agent import ATOP_ADD, LINE_BYTES, AccelEnv
 from env.bias_watch import wait_answered
+from env.signals import value_of
 from env.uvm_env import DcohBaseTest
 from model import spec
 from model.reference import Request
@@ -25,6 +26,7 @@ NOBODY_INDEX = 0x74C0
 SWEEP_INDEX = 0x7500
 PARKED_INDEX = 0x7C40
 RACE_INDEX = 0x7D00
+QUIET_INDEX = 0x8000
 
 HOST_DATA = 0x5151_0000_0000_0003
 ROGUE_DATA = 0xDEAD_0000_0000_0077
@@ -36,6 +38,7 @@ PASS_WAIT_CYCLES = 64
 SWEEP_BEFORE = 18
 SWEEP_AFTER = 2
 RACE_DELAYS = range(-3, 5)
+CHECKER_PATH = ("u_core", "u_tracker", "u_tracker_chk")
 
 
 # HELPERS
@@ -166,6 +169,23 @@ def expect_line(env, line, data, what):
 
 def stale_entries(env, since):
     return [entry for entry in env.scoreboard.seen_log[since:] if entry.klass == spec.ELOG_STALE_WRITEBACK]
+
+
+def checker_count(env, name):
+    """A cover count kept by the tracker checker, or None when it cannot be read."""
+    handle = env.dut
+    try:
+        for part in CHECKER_PATH + (name,):
+            handle = getattr(handle, part)
+    except AttributeError:
+        return None
+    return value_of(handle)
+
+
+def added(data, size, operand):
+    """The line after an atomic ADD of the operand at offset 0."""
+    mask = (1 << spec.AMO_SIZE_BITS[size]) - 1
+    return (data & ~mask) | (((data & mask) + operand) & mask)
 
 
 def took_set_snoop(agent, line, filter_sets, since=0):
@@ -554,3 +574,120 @@ class test_parked_writeback_written_first(WritebackTest):
             env.error("h0's parked data was written after the atomic's result")
         await take_filter_errors(env, len(BLOCK_INDEXES))
 
+
+# SECOND PLACE AT A PASS THAT SNOOPS NO ONE
+@for_builds("2h")
+class test_second_place_at_quiet_pass(WritebackTest):
+    """No host holds the line. A rogue WR_EVICT from host 0 takes the first
+    place of an atomic from host 1 whose pass an error in its set refuses.
+    The testbench clears the error and lets the other sets go, and host 1
+    sends a rogue WR_EVICT of the line at a sweep of cycles around the
+    atomic's next pass, which snoops no one. A second place merged in the
+    cycle of that pass must still hold the atomic until its data has
+    landed. In every trial both writebacks are stale and logged, neither
+    reaches memory, and the atomic adds to the old data."""
+
+    watchdog_cycles = 80_000
+
+    async def body(self, env):
+        self.env_ = env
+        if checker_count(env, "quiet_merge_count_q") is None:
+            env.error(f"no cover count at {'.'.join(CHECKER_PATH)}, so the sweep cannot tell its trials apart")
+            env.check()
+        # A trial without host 1's writeback times the atomic's read from the clear
+        gap = (await self.trial(0, None))["read"]
+        if gap is None:
+            env.error("the atomic read no memory after the clear, so the sweep cannot be placed")
+            return
+        rows = []
+        for number, offset in enumerate(range(gap - SWEEP_BEFORE, gap + SWEEP_AFTER), start=1):
+            rows.append(await self.trial(number, offset))
+        env.log.info("atomic's memory read %d cycles after the clear", gap)
+        for row in rows:
+            env.log.info("trial %2d offset %3d: WR_EVICT handshake %s, read %s (cycles after the clear), %s, "
+                         "quiet-pass merges %d, held to landing %d",
+                         row["number"], row["offset"], row["accept"], row["read"],
+                         "merged" if row["merged"] else "took an entry", row["quiet"], row["held"])
+        reached = [row["number"] for row in rows if row["quiet"]]
+        env.log.info("cover second_merge_at_quiet_pass fired in trials %s", reached or "none")
+        if not reached:
+            env.error("no trial merged host 1's writeback in the cycle of the atomic's pass, so none reached the case")
+        for row in rows:
+            if row["quiet"] and not row["held"]:
+                env.error(f"trial {row['number']}: the atomic was not seen held until host 1's data landed")
+
+    async def trial(self, number, offset):
+        env = self.env_
+        index = QUIET_INDEX + number * 64
+        line = env.host[0].dpa_line(address(env, 0, index))
+        before, _ = env.store.read(line)
+        log_mark = len(env.scoreboard.seen_log)
+        quiet_mark = checker_count(env, "quiet_merge_count_q")
+        held_mark = checker_count(env, "quiet_held_count_q")
+
+        writes = []
+        reads = []
+        on_write = env.on_memory_write
+
+        def recording(written, data, poison):
+            if written == line:
+                writes.append((env.cycle, data, bool(poison)))
+            on_write(written, data, poison)
+
+        def reading(read, cycle, fault):
+            if read == line:
+                reads.append(cycle)
+
+        env.on_memory_write = recording
+        channel = env.memory[spec.mem_channel(line)]
+        on_read = channel.on_read
+        channel.on_read = reading
+
+        blocker = PassBlocker(env)
+        await blocker.lock_others()
+        target = send_target_atomic(env, index, line)
+        await refuse_pass(env, line, target)
+        await writeback_merged(env, rogue_writeback(env, 0, index, line, OTHER_ROGUE_DATA), "h0's")
+        expect_waiting(env, target, "h0's writeback merged")
+
+        # CLEAR AND HOST 1'S WRITEBACK
+        writeback = None
+        if offset is not None and offset < 0:
+            writeback = rogue_writeback(env, 1, index, line, ROGUE_DATA)
+            await ClockCycles(env.dut.clk, -offset)
+        inject_filter_error(env, line)
+        blocker.release()
+        clear_cycle = env.cycle
+        if offset is not None and offset >= 0:
+            while env.cycle < clear_cycle + offset:
+                await RisingEdge(env.dut.clk)
+            writeback = rogue_writeback(env, 1, index, line, ROGUE_DATA)
+        await wait_target(env, target)
+        if writeback is not None:
+            await wait_answered(env, [writeback], ANSWER_LIMIT)
+        await blocker.close()
+        await settle(env)
+        del env.on_memory_write
+        channel.on_read = on_read
+
+        # OUTCOME
+        expect_line(env, line, added(before, 1, ATOMIC_OPERAND),
+                    f"its old data plus the atomic's operand (trial {number})")
+        if any(data in (ROGUE_DATA, OTHER_ROGUE_DATA) for _, data, _ in writes):
+            env.error(f"trial {number}: rogue data reached memory for line {line:#x}")
+        await env.drain_log()
+        sources = sorted(entry.source for entry in stale_entries(env, log_mark))
+        expected = [0] if writeback is None else [0, 1]
+        if sources != expected:
+            env.error(f"trial {number}: stale writebacks logged from sources {sources}, expected {expected}")
+        await take_filter_errors(env, len(BLOCK_INDEXES))
+        after = [cycle for cycle in reads if cycle >= clear_cycle]
+        return {
+            "number": number,
+            "offset": offset,
+            "accept": None if writeback is None else writeback.accept_cycle - clear_cycle,
+            "read": after[0] - clear_cycle if after else None,
+            "merged": writeback is not None and writeback.commit_cycle < 0,
+            "quiet": checker_count(env, "quiet_merge_count_q") - quiet_mark,
+            "held": checker_count(env, "quiet_held_count_q") - held_mark,
+        }
