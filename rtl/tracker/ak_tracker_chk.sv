@@ -1047,11 +1047,9 @@ module ak_tracker_chk
 
   // MERGES BESIDE A PASS
   // A merge decided in the cycle of its target's pass is staged one cycle
-  // later. It is allowed only when the pass keeps the target waiting for the
-  // writer's host: a second place needs a snoop of that host, a first place
-  // needs that host to be the exclusive holder.
-  localparam int unsigned CoverCountWidth = 16;
-
+  // later. It is allowed only when that pass also makes the target wait for
+  // the writer's host, so a second place needs a snoop of the host and a
+  // first place needs the host to be the exclusive holder.
   logic [FilterResultPorts-1:0]                 pass_done_q;
   logic [FilterResultPorts-1:0][EntryWidth-1:0] pass_entry_q;
   logic [FilterResultPorts-1:0][  NumHosts-1:0] pass_snoop_hosts_q;
@@ -1102,8 +1100,8 @@ module ak_tracker_chk
   else $error("ak_tracker: a merge was decided with a pass that does not wait for its writer");
 
   // QUIET PASS COVERS
-  // A second place staged in the cycle of a pass that snoops no one of its
-  // host, and its target holding every step until the merge is done.
+  // A second place staged in the cycle of a pass that sends its host no
+  // snoop, and its target taking no step until the merge is done.
   logic [TRACKERS-1:0] quiet_target_q;
   logic [TRACKERS-1:0] quiet_stepped_q;
   logic [TRACKERS-1:0] quiet_pushed;
@@ -1147,7 +1145,8 @@ module ak_tracker_chk
   quiet_target_held_to_landing :
   cover property (@(posedge clk) disable iff (!rst_n) quiet_held);
 
-  // The testbench reads these counts to tell which trial reached the covers.
+  localparam int unsigned CoverCountWidth = 16;
+
   /* verilator lint_off UNUSEDSIGNAL */  // read by the testbench only
   logic [CoverCountWidth-1:0] quiet_merge_count_q;
   logic [CoverCountWidth-1:0] quiet_held_count_q;
