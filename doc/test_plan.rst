@@ -163,7 +163,8 @@ Tests
    "", "``test_two_stale_places_at_one_pass``", "2H", "both hosts write back a line that neither holds while an entry waits for its pass. Memory is unchanged and each host is logged stale once"
    "", "``test_second_place_around_pass``", "2H", "the owner's second-place writeback, beside another host's first place, is swept over the cycles around its target's pass. The owner's data stands and one stale entry names the other host in every trial"
    "", "``test_parked_writeback_written_first``", "2H", "another host's writeback lands beside an entry whose pass was refused by a set error, and the owner's writeback then waits in its own entry. Once the error is cleared the pass keeps the owner's, its entry writes it to memory before the atomic's result, the other host's data never reaches memory and one stale entry names the other host"
-   "", "``test_second_place_at_quiet_pass``", "2H", "another host's writeback takes the second place of an atomic on a line no host holds, swept over the cycles around the atomic's pass, which snoops no one. The checker cover ``second_merge_at_quiet_pass`` must fire in at least one trial and ``quiet_target_held_to_landing`` in each such trial. In every trial each writeback is stale and logged, no rogue data reaches memory and the atomic adds to the old data"
+   "", "``test_second_place_at_quiet_pass``", "2H", "both hosts write back a line that no host holds, host 0 into the first place of an atomic whose pass was refused by a set error and host 1 at a sweep of cycles around the atomic's next pass, which snoops no one. The checker cover ``second_merge_at_quiet_pass`` must fire in at least one trial and ``quiet_target_held_to_landing`` in every such trial. Each writeback is stale and logged, no rogue data reaches memory and the atomic adds to the old data in every trial"
+   "", "``test_rogue_second_at_owner_pass``", "2H", "the same sweep with host 0 the owner, whose writeback takes the first place, so the atomic's pass snoops host 0 alone. The same covers must fire, host 0's data stands in every trial and one stale entry names host 1 whenever it wrote back"
    "``test_regrant_writeback``", "``test_writeback_after_regrant_past_inv_timeout``, ``test_writeback_after_regrant_past_set_timeout``, ``test_old_copy_writeback_after_inv_timeout``", "1H, 2H", "host 0 never answers an ``INV`` (or the ``INV_SET`` of an uncorrectable set) from lane 1, and its tag stays quarantined. A line it is then granted with ``RD_E``, modifies and writes back keeps host 0's data with nothing logged stale, while a writeback of the copy the timed-out ``INV`` covered is discarded, answered ``CMP`` and logged stale"
    "``test_gap_registers``", "``test_quarantine_clamped_to_depth``", "1H, 2H", "``QUARANTINE`` reads back clamped to the quarantine table's depth (64 in 1H, 32 in 2H)"
    "", "``test_quarantine_late_response_after_clamp``", "1H, 2H", "with ``QUARANTINE`` written as 255, a late answer after the depth less one further timeouts is logged as late, not as an unknown tag"

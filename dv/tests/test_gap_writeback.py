@@ -27,6 +27,7 @@ SWEEP_INDEX = 0x7500
 PARKED_INDEX = 0x7C40
 RACE_INDEX = 0x7D00
 QUIET_INDEX = 0x8000
+OWNER_QUIET_INDEX = 0x9000
 
 HOST_DATA = 0x5151_0000_0000_0003
 ROGUE_DATA = 0xDEAD_0000_0000_0077
@@ -37,6 +38,7 @@ BLOCK_INDEXES = (0x7010, 0x7011, 0x7012, 0x7013)
 PASS_WAIT_CYCLES = 64
 SWEEP_BEFORE = 18
 SWEEP_AFTER = 2
+QUIET_SWEEP_BEFORE = 24  # from the atomic's memory read
 RACE_DELAYS = range(-3, 5)
 CHECKER_PATH = ("u_core", "u_tracker", "u_tracker_chk")
 
@@ -575,38 +577,39 @@ class test_parked_writeback_written_first(WritebackTest):
         await take_filter_errors(env, len(BLOCK_INDEXES))
 
 
-# SECOND PLACE AT A PASS THAT SNOOPS NO ONE
-@for_builds("2h")
-class test_second_place_at_quiet_pass(WritebackTest):
-    """No host holds the line. A rogue WR_EVICT from host 0 takes the first
-    place of an atomic from host 1 whose pass an error in its set refuses.
-    The testbench clears the error and lets the other sets go, and host 1
-    sends a rogue WR_EVICT of the line at a sweep of cycles around the
-    atomic's next pass, which snoops no one. A second place merged in the
-    cycle of that pass must still hold the atomic until its data has
-    landed. In every trial both writebacks are stale and logged, neither
-    reaches memory, and the atomic adds to the old data."""
+# SECOND PLACE AT A PASS THAT DOES NOT SNOOP IT
+class QuietPassSweep(WritebackTest):
+    """Host 0's writeback takes the first place of an atomic from host 1
+    whose pass an error in its set refuses. The testbench clears the error
+    and lets the other sets go, and host 1 sends a rogue WR_EVICT of the
+    line at a sweep of cycles around the atomic's next pass, which sends
+    host 1 no snoop. A trial reaches the case when the checker counts a
+    second place staged in the cycle of that pass, and the atomic must then
+    wait until host 1's data has landed."""
 
     watchdog_cycles = 80_000
+    first_index = QUIET_INDEX
+    owner = False  # host 0 holds the line modified and its writeback is kept
+    marker = "read"  # what times the pass: the atomic's memory read or the INV to host 0
 
     async def body(self, env):
         self.env_ = env
         if checker_count(env, "quiet_merge_count_q") is None:
             env.error(f"no cover count at {'.'.join(CHECKER_PATH)}, so the sweep cannot tell its trials apart")
             env.check()
-        # A trial without host 1's writeback times the atomic's read from the clear
-        gap = (await self.trial(0, None))["read"]
+        # A trial without host 1's writeback times the pass from the clear
+        gap = (await self.trial(0, None))[self.marker]
         if gap is None:
-            env.error("the atomic read no memory after the clear, so the sweep cannot be placed")
+            env.error(f"no {self.marker} of the line after the clear, so the sweep cannot be placed")
             return
         rows = []
-        for number, offset in enumerate(range(gap - SWEEP_BEFORE, gap + SWEEP_AFTER), start=1):
+        for number, offset in enumerate(range(gap - QUIET_SWEEP_BEFORE, gap), start=1):
             rows.append(await self.trial(number, offset))
-        env.log.info("atomic's memory read %d cycles after the clear", gap)
+        env.log.info("%s %d cycles after the clear without host 1's writeback", self.marker, gap)
         for row in rows:
-            env.log.info("trial %2d offset %3d: WR_EVICT handshake %s, read %s (cycles after the clear), %s, "
-                         "quiet-pass merges %d, held to landing %d",
-                         row["number"], row["offset"], row["accept"], row["read"],
+            env.log.info("trial %2d offset %3d: WR_EVICT handshake %s, read %s, INV %s (cycles after the clear), "
+                         "%s, quiet-pass merges %d, held to landing %d",
+                         row["number"], row["offset"], row["accept"], row["read"], row["inv"],
                          "merged" if row["merged"] else "took an entry", row["quiet"], row["held"])
         reached = [row["number"] for row in rows if row["quiet"]]
         env.log.info("cover second_merge_at_quiet_pass fired in trials %s", reached or "none")
@@ -618,10 +621,16 @@ class test_second_place_at_quiet_pass(WritebackTest):
 
     async def trial(self, number, offset):
         env = self.env_
-        index = QUIET_INDEX + number * 64
-        line = env.host[0].dpa_line(address(env, 0, index))
-        before, _ = env.store.read(line)
+        index = self.first_index + number * 64
+        if self.owner:
+            before = HOST_DATA + (number << 32)
+            line = await hold_line(env, 0, address(env, 0, index), before)
+            await settle(env)
+        else:
+            line = env.host[0].dpa_line(address(env, 0, index))
+            before, _ = env.store.read(line)
         log_mark = len(env.scoreboard.seen_log)
+        snoop_mark = len(env.host[0].snoops)
         quiet_mark = checker_count(env, "quiet_merge_count_q")
         held_mark = checker_count(env, "quiet_held_count_q")
 
@@ -631,7 +640,7 @@ class test_second_place_at_quiet_pass(WritebackTest):
 
         def recording(written, data, poison):
             if written == line:
-                writes.append((env.cycle, data, bool(poison)))
+                writes.append(data)
             on_write(written, data, poison)
 
         def reading(read, cycle, fault):
@@ -647,7 +656,11 @@ class test_second_place_at_quiet_pass(WritebackTest):
         await blocker.lock_others()
         target = send_target_atomic(env, index, line)
         await refuse_pass(env, line, target)
-        await writeback_merged(env, rogue_writeback(env, 0, index, line, OTHER_ROGUE_DATA), "h0's")
+        if self.owner:
+            first = env.host[0].evict(line)
+        else:
+            first = rogue_writeback(env, 0, index, line, OTHER_ROGUE_DATA)
+        await writeback_merged(env, first, "h0's")
         expect_waiting(env, target, "h0's writeback merged")
 
         # CLEAR AND HOST 1'S WRITEBACK
@@ -671,23 +684,48 @@ class test_second_place_at_quiet_pass(WritebackTest):
         channel.on_read = on_read
 
         # OUTCOME
+        what = "h0's data" if self.owner else "its old data"
         expect_line(env, line, added(before, 1, ATOMIC_OPERAND),
-                    f"its old data plus the atomic's operand (trial {number})")
-        if any(data in (ROGUE_DATA, OTHER_ROGUE_DATA) for _, data, _ in writes):
+                    f"{what} plus the atomic's operand (trial {number})")
+        if ROGUE_DATA in writes or OTHER_ROGUE_DATA in writes:
             env.error(f"trial {number}: rogue data reached memory for line {line:#x}")
         await env.drain_log()
         sources = sorted(entry.source for entry in stale_entries(env, log_mark))
-        expected = [0] if writeback is None else [0, 1]
+        expected = ([] if self.owner else [0]) + ([] if writeback is None else [1])
         if sources != expected:
             env.error(f"trial {number}: stale writebacks logged from sources {sources}, expected {expected}")
         await take_filter_errors(env, len(BLOCK_INDEXES))
         after = [cycle for cycle in reads if cycle >= clear_cycle]
+        invs = [snoop.cycle for snoop in env.host[0].snoops[snoop_mark:] if snoop.line == line]
         return {
             "number": number,
             "offset": offset,
             "accept": None if writeback is None else writeback.accept_cycle - clear_cycle,
             "read": after[0] - clear_cycle if after else None,
+            "inv": invs[0] - clear_cycle if invs else None,
             "merged": writeback is not None and writeback.commit_cycle < 0,
             "quiet": checker_count(env, "quiet_merge_count_q") - quiet_mark,
             "held": checker_count(env, "quiet_held_count_q") - held_mark,
         }
+
+
+@for_builds("2h")
+class test_second_place_at_quiet_pass(QuietPassSweep):
+    """No host holds the line and host 0's first place is a rogue WR_EVICT
+    too, so the atomic's pass snoops no one and only the merges hold it.
+    Every writeback is stale and logged, no rogue data reaches memory, and
+    the atomic adds to the old data."""
+
+
+@for_builds("2h")
+class test_rogue_second_at_owner_pass(QuietPassSweep):
+    """Host 0 holds the line modified and writes it back into the first
+    place, so the atomic's pass snoops host 0 alone. The slot then holds
+    host 0's kept data and the atomic reads no memory, so the INV to host 0
+    times the pass. Host 0's data stands and the atomic adds to it, host 1's
+    writeback is the only one logged stale, and its data never reaches
+    memory."""
+
+    first_index = OWNER_QUIET_INDEX
+    owner = True
+    marker = "inv"
