@@ -442,10 +442,15 @@ the built design by tests and probes.
        is judged, and a kept one is written to memory by that entry before
        the target reads the line. The rules are in the Writebacks section of
        the specification.
-     - ``test_gap_writeback`` (both builds), ``test_gap_coherence``, and the
+     - ``test_gap_writeback`` (both builds), among them
+       ``test_second_place_at_quiet_pass`` and
+       ``test_rogue_second_at_owner_pass`` (2H), which show the checker's
+       covers ``second_merge_at_quiet_pass`` and
+       ``quiet_target_held_to_landing`` fired, ``test_gap_coherence``, and the
        tracker checker's ``merge_judged_once``, ``merge_judged_before_retire``,
-       ``merge_landed_before_step``, ``park_no_step_while_waiting`` and
-       ``park_no_retire_while_parked`` in every top-level run.
+       ``merge_landed_before_step``, ``merge_beside_pass_snooped``,
+       ``park_no_step_while_waiting`` and ``park_no_retire_while_parked`` in
+       every top-level run.
    * - G16
      - A host whose ``INV`` or ``INV_SET`` had timed out and whose tag
        stayed quarantined was granted the line exclusive again, and its

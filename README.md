@@ -249,12 +249,11 @@ only compute parameters.
   that late answer is discarded. The models allow one `INV_SET` timeout per
   run and no second uncorrectable error in the set, so the case of the
   bullet above is outside their bounds.
-- No top-level test reaches a second-place merge whose target's pass sends
-  no snoop (`test_gap_writeback.test_second_place_around_pass` sends an
-  `INV` to the writer in every trial), and the ports do not show which
-  trial of that sweep lands in the cycle of the pass. The checker
-  assertions `merge_judged_once`, `merge_judged_before_retire` and
-  `merge_landed_before_step` cover those cycles in every top-level run.
+- The top level reaches a second-place merge in the cycle of a pass that
+  does not snoop its writer only with a stale writeback. A writeback that
+  passes its check comes from the exclusive holder, whom the pass snoops,
+  or has a live `INV` of the line, which only the target's own pass sends,
+  or a live `INV_SET`, under which every pass of the set is refused.
 - No top-level test holds more than four snoop requests for one set of
   targets waiting, so the case that the engine's larger request queues fix is
   reached by no test.
