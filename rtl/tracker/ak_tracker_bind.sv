@@ -140,6 +140,64 @@ bind ak_tracker ak_tracker_chk #(
     .idle                (idle)
 );
 
+// Reads of entry fields by entry number, against the allocations that have
+// not written them yet.
+bind ak_tracker ak_tracker_fields_chk #(
+    .TRACKERS(TRACKERS)
+) u_fields_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .alloc_fire      (alloc_fire),
+    .offer_entry     (offer_entry),
+    .internal_take   (internal_take),
+    .compare_valid   (u_intake.cam_fire),
+    .compare_match   (u_intake.u_cam.same_line),
+    .head_valid      (u_sched.head_valid),
+    .head_entry      (u_sched.head_entry),
+    .early_valid     (activate_early),
+    .early_entry     (activate_entry),
+    .solo_valid      (solo_valid),
+    .solo_entry      (solo_entry),
+    .waiter_valid    (u_sched.waiter_valid_q),
+    .waiter_entry    (u_sched.waiter_entry_q),
+    .amo_fire        (amo_fire),
+    .amo_entry       (amo.issue.entry),
+    .entry_next_valid(entry_next_valid),
+    .entry_next      (entry_next),
+    .wake_valid      (wake_valid),
+    .wake_entry      (wake_entry),
+    .retire_valid    (retire_valid),
+    .retire_entry    (retire_entry),
+    .release_valid   (u_intake.u_alloc.released_valid_q),
+    .release_entry   (u_intake.u_alloc.released_entry_q),
+    .result_valid    (result_valid),
+    .result          (result),
+    .done            (done),
+    .done_valid      (done_valid),
+    .merge_done_valid(merge_done_valid),
+    .merge_done_entry(merge_done_entry),
+    .read_done_valid (read_done_valid),
+    .read_done_entry (read_done_entry),
+    .write_done_valid(write_done_valid),
+    .write_done_entry(write_done_entry),
+    .amo_done_valid  (amo.done_valid),
+    .amo_done_entry  (amo.done.entry),
+    .fill_valid      (fill_valid),
+    .fill_entry      (fill_entry),
+    .park_valid      (park_event_valid),
+    .park_entry      (park_event_entry),
+    .queue_pop       (u_output.u_queues.pop_fire),
+    .queue_entry     (u_output.u_queues.head_q),
+    .coh_queue_pop   (u_coh_queues.pop_fire),
+    .coh_queue_entry (u_coh_queues.head_q),
+    .forward_take    (forward_take),
+    .forward_entry   (forward_entry),
+    .resolve_valid   (bias.resolve_valid),
+    .resolve_entry   (u_intake.u_bias.u_lists.pick_entry),
+    .stale_valid     (u_output.u_elog.stale_valid_q),
+    .stale_entry     (u_output.u_elog.stale_entry_q)
+);
+
 // The testbench reads the monitor outputs by hierarchical name. Recalls and
 // probes are internal work and never appear in it, nor do writebacks that take no place
 // in a chain.
