@@ -70,6 +70,25 @@ bind ak_bias_unit ak_bias_unit_chk u_ak_bias_unit_chk (
     .wr_done_valid     (mem.wr_done_valid)
 );
 
+// Waiter lists as the tracker sees them on the bias interface
+bind ak_bias_unit ak_bias_waiter_chk u_ak_bias_waiter_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .table_size     (table_size),
+    .lookup_valid   (bias.lookup_valid),
+    .lookup_page    (bias.lookup_page),
+    .result         (bias.result),
+    .result_fill    (bias.result_fill),
+    .result_lock    (bias.result_lock),
+    .resolve_valid  (bias.resolve_valid),
+    .resolve_on_lock(bias.resolve_on_lock),
+    .resolve_fill   (bias.resolve_fill),
+    .resolve_lock   (bias.resolve_lock),
+    .resolve_page   (bias.resolve_page),
+    .verdict        (bias.verdict),
+    .verdict_lock   (bias.verdict_lock)
+);
+
 bind ak_bias_mem_split ak_bias_mem_split_chk u_ak_bias_mem_split_chk (
     .clk              (clk),
     .rst_n            (rst_n),
