@@ -30,6 +30,7 @@ Structure
    "``ak_bias_seq``", "flip sequencer"
    "``ak_bias_clear``", "``BIAS_CLEAR`` line writes"
    "``ak_bias_unit_chk``", "bound checker (``ak_bias_bind``)"
+   "``ak_bias_waiter_chk``", "bound checker of the waiter rule on ``ak_bias_if`` (``ak_bias_bind``)"
 
 Each cache copy is four ``ak_ram_1r1w`` of 256 words of 78 bits, one per way,
 so a lookup reads all four ways of a set at once and a fill or a flip writes
@@ -411,6 +412,43 @@ Interfaces
    "``drain_valid``, ``drain_page``", "bias", "drain request of a flipping page, held until ready"
    "``drain_ready``", "tracker", "snapshot taken in this cycle"
    "``drain_done``", "tracker", "one-cycle pulse, every snapshot entry has retired"
+
+The tracker links a waiter only when its verdict comes, so it keeps same-line
+order only if no later lookup of a waiting page gets past the page's waiters.
+The unit therefore keeps this rule. While a page has waiters in a list (the
+fill buffer of its table line while that line is read, or its lock while the
+page is locked), every later lookup of that page is answered with that list
+until its last waiter has left. The fill buffer comes first. A page that is
+locked while its fill buffer still holds it keeps its new lookups on the
+buffer, even after the buffer's own last waiter has left, and their verdicts
+move them to the tail of the lock in order.
+
+``ak_bias_waiter_chk`` checks the rule on the interface in every simulation
+of the unit. It counts the waiters of each list from the answers and the
+verdicts, and keeps the table line and pages of each fill list and the page
+of each lock list. Its state is per list, not per page. It cannot see which
+pages a buffer holds once its list is empty, so for a lock list it also takes
+``BiasMiss`` and checks instead that the verdict of such a waiter moves it to
+the lock.
+
+.. csv-table::
+   :header: "Assertion", "Statement"
+   :widths: 30 60
+
+   "``waited_page_keeps_fill``", "a lookup of a page with waiters in a fill list is answered ``BiasMiss`` with that list"
+   "``waited_page_keeps_lock``", "a lookup of a page with waiters in a lock list, and in no fill list, is answered ``BiasLocked`` with that lock, or ``BiasMiss``"
+   "``waited_fill_moves_to_lock``", "a fill list's waiter of a page with waiters in a lock list stays or moves to that lock"
+   "``fill_list_one_line``, ``lock_list_one_page``, ``moved_waiter_lock_page``", "a fill list holds waiters of one table line, a lock list of one page"
+   "``leave_counted_waiter``", "a verdict takes a waiter only from a list that holds one"
+
+Lane 1's answer is checked against the lists with lane 0's join of the same
+cycle. A lookup decided while its page lies past the table is left out,
+because such a page is answered ``BiasHost``. It can only have waiters if
+``BIAS_SIZE`` was written while requests waited, which software must not do.
+The covers ``waited_fill_page_asked_again`` and
+``waited_lock_page_asked_again`` show a second lookup of a waiting page being
+answered, and ``waited_lock_page_on_fill`` the lookup of a locked page that
+its fill buffer still catches.
 
 ``ak_bias_flip_if`` (modports ``bias`` and ``tracker``):
 

@@ -313,9 +313,11 @@ The bias unit answered the WR with ``BiasLocked`` and the RD with
 read memory while the older WR still waited in the lock list. The tracker
 links a waiter only when its verdict comes, so it keeps same-line order only
 while the bias unit puts every later lookup of a page that has waiters into
-the same list. The interface notes of ``ak_bias_if`` do not state that rule.
-The harness now assumes it, and the bias unit testbench is the place to check
-it.
+the same list. The bias notes state that rule for ``ak_bias_if``, and
+``ak_bias_waiter_chk`` asserts it on the bias unit in every top-level test and
+in the bias unit testbench. The harness's bias stand-in assumes the same rule,
+narrowed to its one page and to verdicts that never move a waiter to another
+list.
 
 When the bias answer moved into the unit's answer register, the order task
 failed in step 9 with ``same_line_issue_order`` and ``read_after_write``. The

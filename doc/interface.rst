@@ -853,6 +853,10 @@ device-biased (1).
   arrives after it.
   A waiter that needs a new flip when its turn comes locks the page again and
   keeps every later waiter behind it.
+- While a page has waiters in a fill buffer or in its lock, every later
+  request to that page other than a writeback waits in the same list until
+  its last waiter has left. A page still waited on in a fill buffer keeps its new requests there
+  even once it is locked, and they move to the lock in order.
 - Atomics already linked on other lines of a flipping page finish under the
   old bias.
 
