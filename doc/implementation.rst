@@ -182,7 +182,9 @@ same-line atomics at 0.500, and the atomic on a held line within 235 cycles (1H)
   writeback, so no select over every entry feeds the flag.
 - Request fields. A free entry on offer takes its lane's request in every cycle, and an internal
   entry is written one cycle after it takes lane 1's offer. The ingress handshake no longer steers
-  a field write.
+  a field write. No entry's fields are read in its allocation cycle, nor an internal entry's in the
+  cycle after, and ``ak_tracker_fields_chk`` asserts this for every read by entry number and for
+  the line CAM compare.
 - Chain links. A follower is written into the next-entry array one cycle after its link stage, and
   the array read shows the staged follower meanwhile.
 - Bias lists. The waiter lists take a cycle's appends in parallel, from registered empty and
