@@ -13,7 +13,7 @@ covers the case. Every test named there runs in CI (``make test``).
 Later findings are in the same table. B1 to B4 come from a review of the
 registered bias answer (one added cycle between the bias cache and the
 tracker's link stage), made before its RTL was written by a reader who had only
-the specification and a one-page note of the stage. G1 to G17 are gaps found in
+the specification and a one-page note of the stage. G1 to G19 are gaps found in
 the built design by tests and probes.
 
 .. list-table::
@@ -487,3 +487,25 @@ the built design by tests and probes.
        ``tagless_within_bound``, ``tagless_times_out``,
        ``tagless_slot_not_issued`` and ``tagless_slot_not_sent`` with the
        tag table recount of ``ak_snoop_host_tags_chk``.
+   * - G18
+     - The tracker links a lock or fill waiter only at its verdict, so it
+       keeps same-line order only if the bias unit answers every later
+       lookup of a page that has waiters with the list that holds them. No
+       document stated that, and nothing checked it.
+     - Low
+     - The rule is stated in the Bias section of the specification and in
+       the interface notes of the bias unit, with the case of a locked page
+       that its fill buffer still holds.
+     - ``ak_bias_waiter_chk`` in ``test_bias`` and every top-level run, with
+       its covers of a second lookup of a waiting page hit in ``test_bias``
+       and ``test_page_bias``.
+   * - G19
+     - A lane entry's fields are written in the cycle after its allocation
+       and an internal entry's a cycle later again. Nothing stated that no
+       read by entry number comes earlier.
+     - Low
+     - ``ak_tracker_fields_chk`` asserts it for every read of the tracker by
+       entry number and for the line CAM's compare.
+     - The checker in ``test_tracker`` and every top-level run, with its
+       covers of lane 1's offer taken twice in a row hit in
+       ``test_page_bias``.

@@ -273,9 +273,9 @@ only compute parameters.
   in the proofs, and the cover of a landing followed by its write had no
   result within 15 minutes, so it is not run by `make formal`. Unbounded
   proofs of order and single response were not run on this harness. The
-  tracker keeps same-line order only if the bias unit puts every later
-  lookup of a page that has waiters into the same list, which the bias
-  interface's notes do not state. The tracker properties that need the
+  harness assumes the bias unit's waiter rule for its one page, which the
+  bias unit's waiter checker asserts in every simulation of the unit. The
+  tracker properties that need the
   reference model run in the proofs only, not in the top-level tests. See
   `doc/formal.rst`.
 - A snoop times out up to 128 cycles after `SNOOP_TIMEOUT`, because the engine
@@ -293,12 +293,8 @@ only compute parameters.
   has a known one, because the select of its two equal arms comes from
   registers without reset (the atomic unit's `done_q` among them). Only a
   gate-level simulation from power-up would see it.
-- Found by reading the tracker changes, not by a test: a free entry on
-  offer takes its lane's request in every cycle, and an internal entry's
-  fields are written one cycle after it takes lane 1's offer. This relies on
-  nothing reading an entry's fields in the cycle after its allocation, which
-  no assertion states. The engine's completion still selects the owner's
-  request over all 256 entries before it writes the line poison flags.
+- The engine's completion selects the owner's request over all 256 tracker
+  entries before it writes the line poison flags.
 - The tracker bench writes its inputs, and the top-level bench reads and
   drives its signals (`dv/env/signals.py`), through cocotb's internal handle
   calls, which holds only while cocotb stays at the version pinned in
