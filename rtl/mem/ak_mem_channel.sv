@@ -364,17 +364,23 @@ module ak_mem_channel
   end
 
   always_ff @(posedge clk) begin
-    for (int slot = 0; slot < TableReads; slot++) begin
-      if (r_fire && table_rd_valid_q[slot] && !table_rd_first_q[slot] &&
-          table_rd_id_q[slot] == rid) begin
-        table_rd_older_q[slot] <= table_rd_older_q[slot] - 1'b1;
-        table_rd_first_q[slot] <= table_rd_older_q[slot] == OrderWidth'(1);
+    if (!rst_n) begin
+      table_rd_id_q    <= '0;
+      table_rd_older_q <= '0;
+      table_rd_first_q <= '0;
+    end else begin
+      for (int slot = 0; slot < TableReads; slot++) begin
+        if (r_fire && table_rd_valid_q[slot] && !table_rd_first_q[slot] &&
+            table_rd_id_q[slot] == rid) begin
+          table_rd_older_q[slot] <= table_rd_older_q[slot] - 1'b1;
+          table_rd_first_q[slot] <= table_rd_older_q[slot] == OrderWidth'(1);
+        end
       end
-    end
-    if (table_rd_accept) begin
-      table_rd_id_q[table_rd_staged.fill]    <= table_rd_staged.id;
-      table_rd_older_q[table_rd_staged.fill] <= table_rd_older;
-      table_rd_first_q[table_rd_staged.fill] <= table_rd_first;
+      if (table_rd_accept) begin
+        table_rd_id_q[table_rd_staged.fill]    <= table_rd_staged.id;
+        table_rd_older_q[table_rd_staged.fill] <= table_rd_older;
+        table_rd_first_q[table_rd_staged.fill] <= table_rd_first;
+      end
     end
   end
 
@@ -393,7 +399,11 @@ module ak_mem_channel
   end
 
   always_ff @(posedge clk) begin
-    r_counted_id_q <= rid;
+    if (!rst_n) begin
+      r_counted_id_q <= '0;
+    end else begin
+      r_counted_id_q <= rid;
+    end
   end
 
   // READ LISTS
@@ -464,11 +474,20 @@ module ak_mem_channel
   end
 
   always_ff @(posedge clk) begin
-    if (r_head_valid && r_head.table_line) begin
+    if (!rst_n) begin
+      bias.rsp_id     <= '0;
+      bias.rsp_poison <= 1'b0;
+      bias.rsp_error  <= 1'b0;
+    end else if (r_head_valid && r_head.table_line) begin
       bias.rsp_id     <= r_head.fill;
-      bias.rsp_data   <= r_head.data;
       bias.rsp_poison <= r_head.poison;
       bias.rsp_error  <= r_head.error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_head_valid && r_head.table_line) begin
+      bias.rsp_data <= r_head.data;
     end
   end
 
@@ -523,7 +542,11 @@ module ak_mem_channel
   end
 
   always_ff @(posedge clk) begin
-    if (slot_written) begin
+    if (!rst_n) begin
+      cpl.rd_entry  <= '0;
+      cpl.rd_poison <= 1'b0;
+      cpl.rd_error  <= 1'b0;
+    end else if (slot_written) begin
       cpl.rd_entry  <= slot_head.entry;
       cpl.rd_poison <= slot_head.poison;
       cpl.rd_error  <= slot_head.error;

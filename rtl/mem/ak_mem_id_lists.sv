@@ -69,7 +69,10 @@ module ak_mem_id_lists
   end
 
   always_ff @(posedge clk) begin
-    if (pop_leaves) begin
+    if (!rst_n) begin
+      pending_id_q    <= '0;
+      pending_index_q <= '0;
+    end else if (pop_leaves) begin
       pending_id_q    <= lookup_id;
       pending_index_q <= IndexWidth'(current_head);
     end

@@ -262,17 +262,23 @@ module ak_mem_write_side
   end
 
   always_ff @(posedge clk) begin
-    for (int slot = 0; slot < TABLE_WRITES; slot++) begin
-      if (b_fire && table_wr_valid_q[slot] && !table_wr_first_q[slot] &&
-          table_wr_id_q[slot] == bid) begin
-        table_wr_older_q[slot] <= table_wr_older_q[slot] - 1'b1;
-        table_wr_first_q[slot] <= table_wr_older_q[slot] == OrderWidth'(1);
+    if (!rst_n) begin
+      table_wr_id_q    <= '0;
+      table_wr_older_q <= '0;
+      table_wr_first_q <= '0;
+    end else begin
+      for (int slot = 0; slot < TABLE_WRITES; slot++) begin
+        if (b_fire && table_wr_valid_q[slot] && !table_wr_first_q[slot] &&
+            table_wr_id_q[slot] == bid) begin
+          table_wr_older_q[slot] <= table_wr_older_q[slot] - 1'b1;
+          table_wr_first_q[slot] <= table_wr_older_q[slot] == OrderWidth'(1);
+        end
       end
-    end
-    if (table_wr_accept) begin
-      table_wr_id_q[table_wr_free_slot]    <= table_id;
-      table_wr_older_q[table_wr_free_slot] <= table_wr_older;
-      table_wr_first_q[table_wr_free_slot] <= table_wr_first;
+      if (table_wr_accept) begin
+        table_wr_id_q[table_wr_free_slot]    <= table_id;
+        table_wr_older_q[table_wr_free_slot] <= table_wr_older;
+        table_wr_first_q[table_wr_free_slot] <= table_wr_first;
+      end
     end
   end
 
@@ -433,7 +439,10 @@ module ak_mem_write_side
   end
 
   always_ff @(posedge clk) begin
-    if (b_fire) begin
+    if (!rst_n) begin
+      b_id_q    <= '0;
+      b_error_q <= 1'b0;
+    end else if (b_fire) begin
       b_id_q    <= bid;
       b_error_q <= bresp != RespOkay;
     end
@@ -448,7 +457,10 @@ module ak_mem_write_side
   end
 
   always_ff @(posedge clk) begin
-    if (b_valid_q) begin
+    if (!rst_n) begin
+      cpl_entry <= '0;
+      cpl_error <= 1'b0;
+    end else if (b_valid_q) begin
       cpl_entry <= write_head_entry;
       cpl_error <= b_error_q;
     end
@@ -464,7 +476,9 @@ module ak_mem_write_side
   end
 
   always_ff @(posedge clk) begin
-    if (b_table) begin
+    if (!rst_n) begin
+      table_done_error <= 1'b0;
+    end else if (b_table) begin
       table_done_error <= bresp != RespOkay;
     end
   end
