@@ -56,6 +56,14 @@ module ak_amo_unit
     logic [LineWidth-1:0]    line;
   } result_t;
 
+  typedef struct packed {
+    logic [EntryWidth-1:0]   entry;
+    source_e                 source;
+    logic [HostTagWidth-1:0] tag;
+    logic                    wrote;
+    logic                    poison;
+  } slot_t;
+
   // A line write chosen one cycle ahead of the line buffer
   typedef struct packed {
     logic                      valid;
@@ -131,7 +139,9 @@ module ak_amo_unit
   logic        [  ForwardSlots-1:0]                    forward_poison_q;
 
   // RESULT SLOTS (the oldest is head_q)
-  result_t     [    QueueDepth-1:0]                    slot_q;
+  slot_t       [    QueueDepth-1:0]                    slot_q;
+  logic        [    QueueDepth-1:0][ AmoDataWidth-1:0] slot_old_q;
+  logic        [    QueueDepth-1:0][    LineWidth-1:0] slot_line_q;
   logic        [    QueueDepth-1:0]                    slot_valid_q;
   logic        [    QueueDepth-1:0]                    slot_written_q;  // nothing left to write
   logic        [    QueueDepth-1:0]                    slot_sent_q;  // old value taken
@@ -206,17 +216,24 @@ module ak_amo_unit
   end
 
   always_ff @(posedge clk) begin
-    if (!skid_valid_q) begin
-      skid_issue_q <= amo.issue;
-    end
-    if (launch_free) begin
-      launch_issue_q <= skid_valid_q ? skid_issue_q : amo.issue;
-    end
-    if (launch_free && (skid_valid_q || issue_fire)) begin
-      operand_entry_q <= skid_valid_q ? skid_issue_q.entry : amo.issue.entry;
-    end
-    if (launch) begin
-      read_issue_q <= launch_issue_q;
+    if (!rst_n) begin
+      skid_issue_q    <= '0;
+      launch_issue_q  <= '0;
+      operand_entry_q <= '0;
+      read_issue_q    <= '0;
+    end else begin
+      if (!skid_valid_q) begin
+        skid_issue_q <= amo.issue;
+      end
+      if (launch_free) begin
+        launch_issue_q <= skid_valid_q ? skid_issue_q : amo.issue;
+      end
+      if (launch_free && (skid_valid_q || issue_fire)) begin
+        operand_entry_q <= skid_valid_q ? skid_issue_q.entry : amo.issue.entry;
+      end
+      if (launch) begin
+        read_issue_q <= launch_issue_q;
+      end
     end
   end
 
@@ -291,8 +308,15 @@ module ak_amo_unit
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      exec_info_q <= '0;
+    end else if (read_valid_q) begin
+      exec_info_q <= read_info;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (read_valid_q) begin
-      exec_info_q    <= read_info;
       exec_line_q    <= read_line;
       exec_old_q     <= read_old;
       exec_alu_a_q   <= read_alu_a;
@@ -327,19 +351,30 @@ module ak_amo_unit
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_id_q       <= '0;
+      merge_op_q       <= AmoAdd;
+      merge_size_q     <= AmoSize32;
+      merge_keep_old_q <= 1'b0;
+      merge_wrote_q    <= 1'b0;
+    end else if (exec_valid_q) begin
+      merge_id_q       <= exec_info_q.id;
+      merge_op_q       <= exec_info_q.op;
+      merge_size_q     <= exec_info_q.size;
+      merge_keep_old_q <= exec_keep_old;
+      merge_wrote_q    <= exec_wrote;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (exec_valid_q) begin
-      merge_id_q          <= exec_info_q.id;
-      merge_op_q          <= exec_info_q.op;
-      merge_size_q        <= exec_info_q.size;
       merge_line_q        <= exec_line_q;
       merge_old_q         <= exec_old_q;
       merge_sum_q         <= exec_sum;
       merge_alu_a_q       <= exec_alu_a_q;
       merge_alu_b_q       <= exec_alu_b_q;
-      merge_keep_old_q    <= exec_keep_old;
       merge_swap_q        <= exec_swap_q;
       merge_byte_enable_q <= exec_byte_enable;
-      merge_wrote_q       <= exec_wrote;
     end
   end
 
@@ -380,14 +415,24 @@ module ak_amo_unit
   end
 
   always_ff @(posedge clk) begin
-    if (merge_valid_q) begin
+    if (!rst_n) begin
+      forward_addr_q   <= '0;
+      forward_poison_q <= '0;
+    end else if (merge_valid_q) begin
       forward_addr_q[0]   <= merge_id_q.line;
-      forward_data_q[0]   <= merged_line;
       forward_poison_q[0] <= merge_id_q.poison;
       for (int s = 1; s < ForwardSlots; s++) begin
         forward_addr_q[s]   <= forward_addr_q[s-1];
-        forward_data_q[s]   <= forward_data_q[s-1];
         forward_poison_q[s] <= forward_poison_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_valid_q) begin
+      forward_data_q[0] <= merged_line;
+      for (int s = 1; s < ForwardSlots; s++) begin
+        forward_data_q[s] <= forward_data_q[s-1];
       end
     end
   end
@@ -483,7 +528,7 @@ module ak_amo_unit
 
   assign line_wr.valid = write_out.valid;
   assign line_wr.entry = write_out.entry;
-  assign line_wr.data = write_out.direct ? merged_line : slot_q[write_out.slot].line;
+  assign line_wr.data = write_out.direct ? merged_line : slot_line_q[write_out.slot];
   assign write_fire = line_wr.valid && line_wr.ready;
 
   always_ff @(posedge clk) begin
@@ -502,16 +547,26 @@ module ak_amo_unit
 
   // A held write has reached its slot by the next cycle.
   always_ff @(posedge clk) begin
-    stay_pick_q.direct <= stay_pick.direct;
-    stay_pick_q.slot   <= stay_pick.slot;
-    stay_pick_q.entry  <= stay_pick.entry;
-    move_pick_q.direct <= move_pick.direct;
-    move_pick_q.slot   <= move_pick.slot;
-    move_pick_q.entry  <= move_pick.entry;
-    held_pick_q.valid  <= write_out.valid;
-    held_pick_q.direct <= 1'b0;
-    held_pick_q.slot   <= write_out.slot;
-    held_pick_q.entry  <= write_out.entry;
+    if (!rst_n) begin
+      stay_pick_q.direct <= 1'b0;
+      stay_pick_q.slot   <= '0;
+      stay_pick_q.entry  <= '0;
+      move_pick_q.direct <= 1'b0;
+      move_pick_q.slot   <= '0;
+      move_pick_q.entry  <= '0;
+      held_pick_q        <= '0;
+    end else begin
+      stay_pick_q.direct <= stay_pick.direct;
+      stay_pick_q.slot   <= stay_pick.slot;
+      stay_pick_q.entry  <= stay_pick.entry;
+      move_pick_q.direct <= move_pick.direct;
+      move_pick_q.slot   <= move_pick.slot;
+      move_pick_q.entry  <= move_pick.entry;
+      held_pick_q.valid  <= write_out.valid;
+      held_pick_q.direct <= 1'b0;
+      held_pick_q.slot   <= write_out.slot;
+      held_pick_q.entry  <= write_out.entry;
+    end
   end
 
   // OLD VALUE
@@ -532,7 +587,7 @@ module ak_amo_unit
       old_value.valid      = slot_valid_q[value_q] && !slot_sent_q[value_q];
       old_value.rsp.source = slot_q[value_q].source;
       old_value.rsp.tag    = slot_q[value_q].tag;
-      old_value.rsp.data   = slot_q[value_q].old_value;
+      old_value.rsp.data   = slot_old_q[value_q];
       old_value.rsp.poison = slot_q[value_q].poison;
     end
   end
@@ -580,8 +635,21 @@ module ak_amo_unit
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else if (merge_valid_q) begin
+      slot_q[tail_q].entry  <= merge_result.entry;
+      slot_q[tail_q].source <= merge_result.source;
+      slot_q[tail_q].tag    <= merge_result.tag;
+      slot_q[tail_q].wrote  <= merge_result.wrote;
+      slot_q[tail_q].poison <= merge_result.poison;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (merge_valid_q) begin
-      slot_q[tail_q] <= merge_result;
+      slot_old_q[tail_q]  <= merge_result.old_value;
+      slot_line_q[tail_q] <= merge_result.line;
     end
   end
 
@@ -589,7 +657,9 @@ module ak_amo_unit
   // is sent only once both outputs were taken, so the line is in its slot
   // before the tracker queues the memory write.
   always_ff @(posedge clk) begin
-    if (queue_pop) begin
+    if (!rst_n) begin
+      done_q <= '0;
+    end else if (queue_pop) begin
       done_q.entry  <= slot_q[head_q].entry;
       done_q.wrote  <= slot_q[head_q].wrote;
       done_q.poison <= slot_q[head_q].poison;
