@@ -76,9 +76,14 @@ module ak_bias_cache
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      stage_set_q[lane] <= set_of(read_line[lane]);
-      stage_tag_q[lane] <= tag_of(read_line[lane]);
+    if (!rst_n) begin
+      stage_set_q <= '0;
+      stage_tag_q <= '0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        stage_set_q[lane] <= set_of(read_line[lane]);
+        stage_tag_q[lane] <= tag_of(read_line[lane]);
+      end
     end
   end
 
@@ -119,11 +124,21 @@ module ak_bias_cache
   end
 
   always_ff @(posedge clk) begin
-    write_fill_q    <= write_fill;
-    write_line_q    <= write_line;
-    write_way_q     <= write_way;
-    write_bits_q    <= write_bits;
-    write_decoded_q <= CacheSets'(1) << set_of(write_line);
+    if (!rst_n) begin
+      write_fill_q    <= 1'b0;
+      write_line_q    <= '0;
+      write_way_q     <= '0;
+      write_decoded_q <= '0;
+    end else begin
+      write_fill_q    <= write_fill;
+      write_line_q    <= write_line;
+      write_way_q     <= write_way;
+      write_decoded_q <= CacheSets'(1) << set_of(write_line);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_bits_q <= write_bits;
   end
 
   // WAY RAMS
@@ -216,7 +231,11 @@ module ak_bias_cache
   end
 
   always_ff @(posedge clk) begin
-    touch_way_q <= hit_way;
+    if (!rst_n) begin
+      touch_way_q <= '0;
+    end else begin
+      touch_way_q <= hit_way;
+    end
   end
 
   always_comb begin
@@ -242,8 +261,13 @@ module ak_bias_cache
   end
 
   always_ff @(posedge clk) begin
-    fresh_set_q  <= write_set;
-    fresh_ways_q <= CacheWays'(way_write) & ~write_ways;
+    if (!rst_n) begin
+      fresh_set_q  <= '0;
+      fresh_ways_q <= '0;
+    end else begin
+      fresh_set_q  <= write_set;
+      fresh_ways_q <= CacheWays'(way_write) & ~write_ways;
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -174,8 +174,13 @@ module ak_bias_decide
   end
 
   always_ff @(posedge clk) begin
-    stop_on_lock_q <= resolve_on_lock;
-    stop_index_q   <= resolve_on_lock ? BiasFillWidth'(resolve_lock) : resolve_fill;
+    if (!rst_n) begin
+      stop_on_lock_q <= 1'b0;
+      stop_index_q   <= '0;
+    end else begin
+      stop_on_lock_q <= resolve_on_lock;
+      stop_index_q   <= resolve_on_lock ? BiasFillWidth'(resolve_lock) : resolve_fill;
+    end
   end
 
   // LANES

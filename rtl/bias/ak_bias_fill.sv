@@ -183,7 +183,11 @@ module ak_bias_fill
   end
 
   always_ff @(posedge clk) begin
-    landing_slot_q <= write_slot_q;
+    if (!rst_n) begin
+      landing_slot_q <= '0;
+    end else begin
+      landing_slot_q <= write_slot_q;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -199,9 +203,17 @@ module ak_bias_fill
   end
 
   always_ff @(posedge clk) begin
-    if (write_load) begin
+    if (!rst_n) begin
+      write_slot_q <= '0;
+      write_line_q <= '0;
+    end else if (write_load) begin
       write_slot_q <= write_slot;
       write_line_q <= line_q[write_slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_load) begin
       write_bits_q <= bits_q[write_slot];
       if (flip_valid && (line_q[write_slot] == flip_line)) begin
         write_bits_q[flip_page] <= flip_bias;
@@ -325,15 +337,24 @@ module ak_bias_fill
     end
   end
 
-  // Line and bits need no reset, they are read only in the states that load them
   always_ff @(posedge clk) begin
-    for (int slot = 0; slot < BiasFillBuffers; slot++) begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        if ((state_q[slot] == FillFree) && alloc_valid[lane] &&
-            (alloc_slot[lane] == BiasFillWidth'(slot))) begin
-          line_q[slot] <= alloc_line[lane];
+    if (!rst_n) begin
+      line_q <= '0;
+    end else begin
+      for (int slot = 0; slot < BiasFillBuffers; slot++) begin
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          if ((state_q[slot] == FillFree) && alloc_valid[lane] &&
+              (alloc_slot[lane] == BiasFillWidth'(slot))) begin
+            line_q[slot] <= alloc_line[lane];
+          end
         end
       end
+    end
+  end
+
+  // Bits need no reset, they are read only in the states that load them
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < BiasFillBuffers; slot++) begin
       if ((state_q[slot] == FillWait) && response_here[slot]) begin
         bits_q[slot] <= rsp_bad ? '0 : rsp_bits;
       end else if ((state_q[slot] == FillData) && flip_here[slot]) begin

@@ -53,14 +53,21 @@ module ak_bias_hot
   end
 
   always_ff @(posedge clk) begin
-    compare_page_q <= feed_page;
-    compare_same_q <= feed_page[1] == feed_page[0];
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      for (int entry = 0; entry < HotEntries; entry++) begin
-        compare_equal_q[lane][entry] <= page_q[entry] == feed_page[lane];
-      end
-      for (int writer = 0; writer < NumLanes; writer++) begin
-        compare_recent_q[lane][writer] <= compare_page_q[writer] == feed_page[lane];
+    if (!rst_n) begin
+      compare_page_q   <= '0;
+      compare_same_q   <= 1'b0;
+      compare_equal_q  <= '0;
+      compare_recent_q <= '0;
+    end else begin
+      compare_page_q <= feed_page;
+      compare_same_q <= feed_page[1] == feed_page[0];
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        for (int entry = 0; entry < HotEntries; entry++) begin
+          compare_equal_q[lane][entry] <= page_q[entry] == feed_page[lane];
+        end
+        for (int writer = 0; writer < NumLanes; writer++) begin
+          compare_recent_q[lane][writer] <= compare_page_q[writer] == feed_page[lane];
+        end
       end
     end
   end
@@ -229,12 +236,18 @@ module ak_bias_hot
   end
 
   always_ff @(posedge clk) begin
-    counted_count_q[0] <= count0;
-    counted_count_q[1] <= count1;
-    counted_page_q[0]  <= compare_page_q[0];
-    counted_page_q[1]  <= compare_page_q[1];
-    counted_entry_q[0] <= entry0;
-    counted_entry_q[1] <= entry1;
+    if (!rst_n) begin
+      counted_count_q <= '0;
+      counted_page_q  <= '0;
+      counted_entry_q <= '0;
+    end else begin
+      counted_count_q[0] <= count0;
+      counted_count_q[1] <= count1;
+      counted_page_q[0]  <= compare_page_q[0];
+      counted_page_q[1]  <= compare_page_q[1];
+      counted_entry_q[0] <= entry0;
+      counted_entry_q[1] <= entry1;
+    end
   end
 
   assign trigger0 = counted_q[0] && (threshold != '0) && (counted_count_q[0] >= threshold);
@@ -249,8 +262,13 @@ module ak_bias_hot
   end
 
   always_ff @(posedge clk) begin
-    trigger_page_q  <= trigger0 ? counted_page_q[0] : counted_page_q[1];
-    trigger_entry_q <= trigger0 ? counted_entry_q[0] : counted_entry_q[1];
+    if (!rst_n) begin
+      trigger_page_q  <= '0;
+      trigger_entry_q <= '0;
+    end else begin
+      trigger_page_q  <= trigger0 ? counted_page_q[0] : counted_page_q[1];
+      trigger_entry_q <= trigger0 ? counted_entry_q[0] : counted_entry_q[1];
+    end
   end
 
   assign trigger_valid = trigger_valid_q;
@@ -290,18 +308,24 @@ module ak_bias_hot
   end
 
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < HotEntries; entry++) begin
-      if (write[1][entry]) begin
-        page_q[entry]  <= compare_page_q[1];
-        count_q[entry] <= count1;
-      end else if (write[0][entry]) begin
-        page_q[entry]  <= compare_page_q[0];
-        count_q[entry] <= count0;
-      end
-      if (write[1][entry] && restart1) begin
-        first_q[entry] <= now_q;
-      end else if (write[0][entry] && restart0) begin
-        first_q[entry] <= now_q;
+    if (!rst_n) begin
+      page_q  <= '0;
+      count_q <= '0;
+      first_q <= '0;
+    end else begin
+      for (int entry = 0; entry < HotEntries; entry++) begin
+        if (write[1][entry]) begin
+          page_q[entry]  <= compare_page_q[1];
+          count_q[entry] <= count1;
+        end else if (write[0][entry]) begin
+          page_q[entry]  <= compare_page_q[0];
+          count_q[entry] <= count0;
+        end
+        if (write[1][entry] && restart1) begin
+          first_q[entry] <= now_q;
+        end else if (write[0][entry] && restart0) begin
+          first_q[entry] <= now_q;
+        end
       end
     end
   end

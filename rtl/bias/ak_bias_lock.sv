@@ -129,9 +129,13 @@ module ak_bias_lock
   end
 
   always_ff @(posedge clk) begin
-    for (int port = 0; port < LockTakePorts; port++) begin
-      if (take_valid[port]) begin
-        page_q[take_slot[port]] <= take_page[port];
+    if (!rst_n) begin
+      page_q <= '0;
+    end else begin
+      for (int port = 0; port < LockTakePorts; port++) begin
+        if (take_valid[port]) begin
+          page_q[take_slot[port]] <= take_page[port];
+        end
       end
     end
   end

@@ -83,12 +83,23 @@ module ak_bias_rewrite
   // A flip that updates a pending line writes its byte before the write-back
   // issues, because the write-back never starts between a flip's table write
   // and its update. Its byte is left out of the strobe so the flip stays.
-  // Base, line and strobe need no reset, they are read only while valid.
+  // Base and strobe need no reset, they are read only while valid.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_q <= '0;
+    end else begin
+      for (int entry = 0; entry < BiasRewrites; entry++) begin
+        if (push_valid && (tail_q == RewriteWidth'(entry))) begin
+          line_q[entry] <= push_line;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < BiasRewrites; entry++) begin
       if (push_valid && (tail_q == RewriteWidth'(entry))) begin
         base_q[entry]   <= push_base;
-        line_q[entry]   <= push_line;
         strobe_q[entry] <= '1;
       end else if (flip_valid && current_table[entry] && (line_q[entry] == flip_line)) begin
         strobe_q[entry][flip_page] <= 1'b0;

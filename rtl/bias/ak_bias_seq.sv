@@ -161,17 +161,29 @@ module ak_bias_seq
   end
 
   always_ff @(posedge clk) begin
-    if (start_to_host) begin
-      slot_q      <= queue_slot;
-      page_q      <= lock_page[queue_slot];
-      to_device_q <= 1'b0;
-    end else if (start_to_device) begin
-      slot_q      <= hot_take_slot;
-      page_q      <= trigger_page;
-      to_device_q <= 1'b1;
+    if (!rst_n) begin
+      slot_q       <= '0;
+      page_q       <= '0;
+      to_device_q  <= 1'b0;
+      update_way_q <= '0;
+    end else begin
+      if (start_to_host) begin
+        slot_q      <= queue_slot;
+        page_q      <= lock_page[queue_slot];
+        to_device_q <= 1'b0;
+      end else if (start_to_device) begin
+        slot_q      <= hot_take_slot;
+        page_q      <= trigger_page;
+        to_device_q <= 1'b1;
+      end
+      if (state_q == SeqUpdateData) begin
+        update_way_q <= cache_way;
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (state_q == SeqUpdateData) begin
-      update_way_q  <= cache_way;
       update_bits_q <= updated_bits;
     end
   end
@@ -245,6 +257,7 @@ module ak_bias_seq
       held_q            <= '0;
       held_count_q      <= '0;
       inv_offer_valid_q <= 1'b0;
+      inv_offer_index_q <= '0;
       inv_issued_q      <= '0;
       inv_in_use_q      <= '0;
       inv_done_count_q  <= '0;

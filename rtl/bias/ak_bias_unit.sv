@@ -74,9 +74,15 @@ module ak_bias_unit
   end
 
   always_ff @(posedge clk) begin
-    stage_page_q      <= bias.lookup_page;
-    stage_cacheable_q <= bias.lookup_cacheable;
-    stage_atomic_q    <= bias.lookup_atomic;
+    if (!rst_n) begin
+      stage_page_q      <= '0;
+      stage_cacheable_q <= '0;
+      stage_atomic_q    <= '0;
+    end else begin
+      stage_page_q      <= bias.lookup_page;
+      stage_cacheable_q <= bias.lookup_cacheable;
+      stage_atomic_q    <= bias.lookup_atomic;
+    end
   end
 
   // RESOLVE REQUEST
@@ -96,11 +102,19 @@ module ak_bias_unit
   end
 
   always_ff @(posedge clk) begin
-    resolve_on_lock_q   <= bias.resolve_on_lock;
-    resolve_fill_q      <= bias.resolve_fill;
-    resolve_lock_q      <= bias.resolve_lock;
-    resolve_page_q      <= bias.resolve_page;
-    resolve_cacheable_q <= bias.resolve_cacheable;
+    if (!rst_n) begin
+      resolve_on_lock_q   <= 1'b0;
+      resolve_fill_q      <= '0;
+      resolve_lock_q      <= '0;
+      resolve_page_q      <= '0;
+      resolve_cacheable_q <= 1'b0;
+    end else begin
+      resolve_on_lock_q   <= bias.resolve_on_lock;
+      resolve_fill_q      <= bias.resolve_fill;
+      resolve_lock_q      <= bias.resolve_lock;
+      resolve_page_q      <= bias.resolve_page;
+      resolve_cacheable_q <= bias.resolve_cacheable;
+    end
   end
 
   // SUBUNIT SIGNALS
@@ -341,9 +355,15 @@ module ak_bias_unit
   logic         [NumLanes-1:0][BiasLockWidth-1:0] answer_lock_q;
 
   always_ff @(posedge clk) begin
-    answer_q      <= answer;
-    answer_fill_q <= answer_fill;
-    answer_lock_q <= answer_lock;
+    if (!rst_n) begin
+      answer_q      <= {NumLanes{BiasHost}};
+      answer_fill_q <= '0;
+      answer_lock_q <= '0;
+    end else begin
+      answer_q      <= answer;
+      answer_fill_q <= answer_fill;
+      answer_lock_q <= answer_lock;
+    end
   end
 
   assign bias.result      = answer_q;
@@ -471,7 +491,11 @@ module ak_bias_unit
   end
 
   always_ff @(posedge clk) begin
-    feed_page_q <= stage_page_q;
+    if (!rst_n) begin
+      feed_page_q <= '0;
+    end else begin
+      feed_page_q <= stage_page_q;
+    end
   end
 
   ak_bias_hot u_hot (
