@@ -111,7 +111,9 @@ module ak_mem_id_lists
   // was popped, and an entry appended again is a tail for a cycle before
   // anything links behind it.
   always_ff @(posedge clk) begin
-    if (append_valid && !append_to_empty) begin
+    if (!rst_n) begin
+      next_q <= '0;
+    end else if (append_valid && !append_to_empty) begin
       next_q[tail_index] <= append_entry;
     end
   end
