@@ -115,7 +115,11 @@ module ak_tracker_alloc
   end
 
   always_ff @(posedge clk) begin
-    released_entry_q <= retire_entry;
+    if (!rst_n) begin
+      released_entry_q <= '0;
+    end else begin
+      released_entry_q <= retire_entry;
+    end
   end
 
   always_ff @(posedge clk) begin

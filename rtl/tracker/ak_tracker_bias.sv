@@ -216,9 +216,13 @@ module ak_tracker_bias
     end
 
     always_ff @(posedge clk) begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        if (link_valid[lane] && link_entry[lane] == EntryWidth'(entry)) begin
-          device_q[entry] <= stage_device[lane];
+      if (!rst_n) begin
+        device_q[entry] <= 1'b0;
+      end else begin
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          if (link_valid[lane] && link_entry[lane] == EntryWidth'(entry)) begin
+            device_q[entry] <= stage_device[lane];
+          end
         end
       end
     end
@@ -378,7 +382,11 @@ module ak_tracker_bias
   end
 
   always_ff @(posedge clk) begin
-    inv_done_line_q <= entry_req[IndexWidth'(retire_entry[RetireQueuePort])].line;
+    if (!rst_n) begin
+      inv_done_line_q <= '0;
+    end else begin
+      inv_done_line_q <= entry_req[IndexWidth'(retire_entry[RetireQueuePort])].line;
+    end
   end
 
   assign flip.inv_done_valid = inv_done_q;

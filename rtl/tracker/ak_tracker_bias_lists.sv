@@ -214,20 +214,34 @@ module ak_tracker_bias_lists
   end
 
   always_ff @(posedge clk) begin
-    link_prev_q <= chain_prev;
-    link_next_q <= append_entry;
+    if (!rst_n) begin
+      link_prev_q <= '0;
+      link_next_q <= '0;
+    end else begin
+      link_prev_q <= chain_prev;
+      link_next_q <= append_entry;
+    end
   end
 
   always_ff @(posedge clk) begin
-    head_q <= head_d;
-    tail_q <= tail_d;
+    if (!rst_n) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+    end
   end
 
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : g_next
     always_ff @(posedge clk) begin
-      for (int port = 0; port < NumAppends; port++) begin
-        if (link_valid_q[port] && link_prev_q[port] == EntryWidth'(entry)) begin
-          next_q[entry] <= link_next_q[port];
+      if (!rst_n) begin
+        next_q[entry] <= '0;
+      end else begin
+        for (int port = 0; port < NumAppends; port++) begin
+          if (link_valid_q[port] && link_prev_q[port] == EntryWidth'(entry)) begin
+            next_q[entry] <= link_next_q[port];
+          end
         end
       end
     end
@@ -284,10 +298,17 @@ module ak_tracker_bias_lists
   end
 
   always_ff @(posedge clk) begin
-    pending_on_lock_q <= resolve_on_lock;
-    pending_list_q    <= pick;
-    pending_entry_q   <= pick_entry;
-    pending_req_q     <= pick_req;
+    if (!rst_n) begin
+      pending_on_lock_q <= 1'b0;
+      pending_list_q    <= '0;
+      pending_entry_q   <= '0;
+      pending_req_q     <= '0;
+    end else begin
+      pending_on_lock_q <= resolve_on_lock;
+      pending_list_q    <= pick;
+      pending_entry_q   <= pick_entry;
+      pending_req_q     <= pick_req;
+    end
   end
 
   assign list_count = count_q[NumLists-1:0];

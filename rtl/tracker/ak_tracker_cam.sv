@@ -107,12 +107,21 @@ module ak_tracker_cam
   end
 
   always_ff @(posedge clk) begin
-    stage_entry_q  <= alloc_entry;
-    stage_line_q   <= alloc_line;
-    match_q        <= match;
-    member_q       <= same_line;
-    bypass_q       <= bypass;
-    bypass_entry_q <= bypass_entry;
+    if (!rst_n) begin
+      stage_entry_q  <= '0;
+      stage_line_q   <= '0;
+      match_q        <= '0;
+      member_q       <= '0;
+      bypass_q       <= '0;
+      bypass_entry_q <= '0;
+    end else begin
+      stage_entry_q  <= alloc_entry;
+      stage_line_q   <= alloc_line;
+      match_q        <= match;
+      member_q       <= same_line;
+      bypass_q       <= bypass;
+      bypass_entry_q <= bypass_entry;
+    end
   end
 
   // SELECT

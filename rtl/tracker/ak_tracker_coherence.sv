@@ -940,31 +940,45 @@ module ak_tracker_coherence
 
     // FIELDS
     always_ff @(posedge clk) begin
-      if (internal_hit) begin
-        hold_set[entry]     <= internal_set;
-        hold_way[entry]     <= internal_way;
-        waiter[entry]       <= internal_waiter;
-      end else if (result_hit && result_holds) begin
-        hold_set[entry] <= result_set;
-        hold_way[entry] <= result_way;
-      end
-      if (result_hit) begin
-        grant[entry]       <= result_grant;
-        snoop_hosts[entry] <= result_snoop_hosts;
-        snoop_excl[entry]  <= result_snoop_excl;
-      end
-      if (merge_hit) begin
-        merge_host[entry]   <= merge_host_now;
-        merged_writer[entry] <= merge_writer_now;
-      end
-      if (second_hit) begin
-        merge_second_writer[entry] <= second_writer_now;
-      end
-      if (park_kept_now) begin
-        park_writer[entry] <= park_writer_now;
-      end
-      if (writer_hit) begin
-        merged_into[entry] <= writer_target_now;
+      if (!rst_n) begin
+        hold_set[entry]            <= '0;
+        hold_way[entry]            <= '0;
+        waiter[entry]              <= '0;
+        grant[entry]               <= GrantI;
+        snoop_hosts[entry]         <= '0;
+        snoop_excl[entry]          <= '0;
+        merge_host[entry]          <= '0;
+        merged_writer[entry]       <= '0;
+        merge_second_writer[entry] <= '0;
+        park_writer[entry]         <= '0;
+        merged_into[entry]         <= '0;
+      end else begin
+        if (internal_hit) begin
+          hold_set[entry]     <= internal_set;
+          hold_way[entry]     <= internal_way;
+          waiter[entry]       <= internal_waiter;
+        end else if (result_hit && result_holds) begin
+          hold_set[entry] <= result_set;
+          hold_way[entry] <= result_way;
+        end
+        if (result_hit) begin
+          grant[entry]       <= result_grant;
+          snoop_hosts[entry] <= result_snoop_hosts;
+          snoop_excl[entry]  <= result_snoop_excl;
+        end
+        if (merge_hit) begin
+          merge_host[entry]   <= merge_host_now;
+          merged_writer[entry] <= merge_writer_now;
+        end
+        if (second_hit) begin
+          merge_second_writer[entry] <= second_writer_now;
+        end
+        if (park_kept_now) begin
+          park_writer[entry] <= park_writer_now;
+        end
+        if (writer_hit) begin
+          merged_into[entry] <= writer_target_now;
+        end
       end
     end
   end

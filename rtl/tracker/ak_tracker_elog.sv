@@ -81,7 +81,11 @@ module ak_tracker_elog
   end
 
   always_ff @(posedge clk) begin
-    stale_entry_q <= {stale_answer_entry, stale_pass_entry, stale_route_entry};
+    if (!rst_n) begin
+      stale_entry_q <= '0;
+    end else begin
+      stale_entry_q <= {stale_answer_entry, stale_pass_entry, stale_route_entry};
+    end
   end
 
   always_comb begin
@@ -165,7 +169,9 @@ module ak_tracker_elog
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (!rst_n) begin
+      entry_q <= '0;
+    end else if (load) begin
       entry_q <= granted_entry;
     end
   end

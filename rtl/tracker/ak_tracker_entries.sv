@@ -90,8 +90,13 @@ module ak_tracker_entries
   end
 
   always_ff @(posedge clk) begin
-    internal_entry_q <= alloc_entry[NumLanes-1];
-    internal_req_q   <= alloc_req[NumLanes-1];
+    if (!rst_n) begin
+      internal_entry_q <= '0;
+      internal_req_q   <= '0;
+    end else begin
+      internal_entry_q <= alloc_entry[NumLanes-1];
+      internal_req_q   <= alloc_req[NumLanes-1];
+    end
   end
 
   // CHAIN LINKS
@@ -114,8 +119,13 @@ module ak_tracker_entries
   end
 
   always_ff @(posedge clk) begin
-    follow_prev_q  <= link_prev;
-    follow_entry_q <= link_entry;
+    if (!rst_n) begin
+      follow_prev_q  <= '0;
+      follow_entry_q <= '0;
+    end else begin
+      follow_prev_q  <= link_prev;
+      follow_entry_q <= link_entry;
+    end
   end
 
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : g_entry
@@ -221,18 +231,24 @@ module ak_tracker_entries
 
     // FIELDS
     always_ff @(posedge clk) begin
-      for (int port = 0; port < NumLanes; port++) begin
-        if (offer_valid[port] && alloc_entry[port] == EntryWidth'(entry)) begin
-          req[entry]  <= lane_req[port];
-          pool[entry] <= lane_pool[port];
+      if (!rst_n) begin
+        req[entry]    <= '0;
+        pool[entry]   <= PoolLane0;
+        next_q[entry] <= '0;
+      end else begin
+        for (int port = 0; port < NumLanes; port++) begin
+          if (offer_valid[port] && alloc_entry[port] == EntryWidth'(entry)) begin
+            req[entry]  <= lane_req[port];
+            pool[entry] <= lane_pool[port];
+          end
+          if (follow_q[port] && follow_prev_q[port] == EntryWidth'(entry)) begin
+            next_q[entry] <= follow_entry_q[port];
+          end
         end
-        if (follow_q[port] && follow_prev_q[port] == EntryWidth'(entry)) begin
-          next_q[entry] <= follow_entry_q[port];
+        if (internal_q && internal_entry_q == EntryWidth'(entry)) begin
+          req[entry]  <= internal_req_q;
+          pool[entry] <= PoolInternal;
         end
-      end
-      if (internal_q && internal_entry_q == EntryWidth'(entry)) begin
-        req[entry]  <= internal_req_q;
-        pool[entry] <= PoolInternal;
       end
     end
 

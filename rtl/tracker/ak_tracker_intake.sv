@@ -199,8 +199,13 @@ module ak_tracker_intake
   end
 
   always_ff @(posedge clk) begin
-    cam_entry <= intake_entry;
-    cam_req   <= intake_req;
+    if (!rst_n) begin
+      cam_entry <= '0;
+      cam_req   <= '0;
+    end else begin
+      cam_entry <= intake_entry;
+      cam_req   <= intake_req;
+    end
   end
 
   // LINE CAM

@@ -132,16 +132,25 @@ module ak_tracker_issue
     assign write_req = entry_req[IndexWidth'(queue_entry[WriteQueue])];
 
     always_ff @(posedge clk) begin
-      if (read_pop_valid[channel]) begin
-        read_entry_q[channel] <= queue_entry[ReadQueue];
-        read_line_q[channel]  <= entry_req[IndexWidth'(queue_entry[ReadQueue])].line;
-        skip_entry_q[channel] <= queue_entry[ReadQueue];
-      end
-      if (queue_pop[WriteQueue] && queue_valid[WriteQueue]) begin
-        write_entry_q[channel]  <= queue_entry[WriteQueue];
-        write_line_q[channel]   <= write_req.line;
-        write_poison_q[channel] <= is_write(write_req.op) ? write_req.poison :
-            entry_line_poison[IndexWidth'(queue_entry[WriteQueue])];
+      if (!rst_n) begin
+        read_entry_q[channel]   <= '0;
+        read_line_q[channel]    <= '0;
+        skip_entry_q[channel]   <= '0;
+        write_entry_q[channel]  <= '0;
+        write_line_q[channel]   <= '0;
+        write_poison_q[channel] <= 1'b0;
+      end else begin
+        if (read_pop_valid[channel]) begin
+          read_entry_q[channel] <= queue_entry[ReadQueue];
+          read_line_q[channel]  <= entry_req[IndexWidth'(queue_entry[ReadQueue])].line;
+          skip_entry_q[channel] <= queue_entry[ReadQueue];
+        end
+        if (queue_pop[WriteQueue] && queue_valid[WriteQueue]) begin
+          write_entry_q[channel]  <= queue_entry[WriteQueue];
+          write_line_q[channel]   <= write_req.line;
+          write_poison_q[channel] <= is_write(write_req.op) ? write_req.poison :
+              entry_line_poison[IndexWidth'(queue_entry[WriteQueue])];
+        end
       end
     end
   end
@@ -205,7 +214,9 @@ module ak_tracker_issue
   end
 
   always_ff @(posedge clk) begin
-    if (forward_take) begin
+    if (!rst_n) begin
+      amo_issue_q <= '0;
+    end else if (forward_take) begin
       amo_issue_q <=
           make_issue(forward_entry, entry_req[IndexWidth'(forward_entry)], forward_poison, 1'b1);
     end else if (queue_pop[QueueAmo] && queue_valid[QueueAmo]) begin
@@ -292,11 +303,17 @@ module ak_tracker_issue
     end
 
     always_ff @(posedge clk) begin
-      stale_log_entry[lane] <= queue_entry[ResponseQueue];
+      if (!rst_n) begin
+        stale_log_entry[lane] <= '0;
+      end else begin
+        stale_log_entry[lane] <= queue_entry[ResponseQueue];
+      end
     end
 
     always_ff @(posedge clk) begin
-      if (queue_pop[ResponseQueue] && queue_valid[ResponseQueue]) begin
+      if (!rst_n) begin
+        response_q[lane] <= '0;
+      end else if (queue_pop[ResponseQueue] && queue_valid[ResponseQueue]) begin
         response_q[lane] <= make_response(
             queue_entry[ResponseQueue],
             entry_req[IndexWidth'(queue_entry[ResponseQueue])],
@@ -320,7 +337,11 @@ module ak_tracker_issue
   end
 
   always_ff @(posedge clk) begin
-    response_sent_entry <= response_entry;
+    if (!rst_n) begin
+      response_sent_entry <= '0;
+    end else begin
+      response_sent_entry <= response_entry;
+    end
   end
 
   assign rsp0.valid = response_valid_q[0];

@@ -295,9 +295,15 @@ module ak_tracker_merge_stage
   end
 
   always_ff @(posedge clk) begin
-    merge_second_q <= merge_second;
-    merge_target_q <= merge_target;
-    merge_writer_q <= merge_writer;
+    if (!rst_n) begin
+      merge_second_q <= '0;
+      merge_target_q <= '0;
+      merge_writer_q <= '0;
+    end else begin
+      merge_second_q <= merge_second;
+      merge_target_q <= merge_target;
+      merge_writer_q <= merge_writer;
+    end
   end
 
   // Every entry compares itself with the staged targets, so each target is
@@ -354,9 +360,14 @@ module ak_tracker_merge_stage
   end
 
   always_ff @(posedge clk) begin
-    for (int port = 0; port < FilterResultPorts; port++) begin
-      verdict_entry_q[port] <= result[port].entry;
-      park_writer_q[port]   <= result_park_writer[port];
+    if (!rst_n) begin
+      verdict_entry_q <= '0;
+      park_writer_q   <= '0;
+    end else begin
+      for (int port = 0; port < FilterResultPorts; port++) begin
+        verdict_entry_q[port] <= result[port].entry;
+        park_writer_q[port]   <= result_park_writer[port];
+      end
     end
   end
 
@@ -373,18 +384,33 @@ module ak_tracker_merge_stage
   end
 
   always_ff @(posedge clk) begin
-    route_writer_q   <= route_writer;
-    route_target_q   <= route_target;
-    route_merge_q    <= route_merge;
-    route_second_q   <= route_second;
-    route_land_q     <= route_land;
-    route_stale_q    <= route_stale;
-    route_kept_q     <= route_kept;
-    route_live_q     <= route_live;
-    route_set_open_q <= route_set_open;
-    route_park_q     <= route_park;
-    route_doubt_q    <= route_doubt;
-    route_poison_q   <= route_poison;
+    if (!rst_n) begin
+      route_writer_q   <= '0;
+      route_target_q   <= '0;
+      route_merge_q    <= '0;
+      route_second_q   <= '0;
+      route_land_q     <= '0;
+      route_stale_q    <= '0;
+      route_kept_q     <= '0;
+      route_live_q     <= '0;
+      route_set_open_q <= '0;
+      route_park_q     <= '0;
+      route_doubt_q    <= '0;
+      route_poison_q   <= '0;
+    end else begin
+      route_writer_q   <= route_writer;
+      route_target_q   <= route_target;
+      route_merge_q    <= route_merge;
+      route_second_q   <= route_second;
+      route_land_q     <= route_land;
+      route_stale_q    <= route_stale;
+      route_kept_q     <= route_kept;
+      route_live_q     <= route_live;
+      route_set_open_q <= route_set_open;
+      route_park_q     <= route_park;
+      route_doubt_q    <= route_doubt;
+      route_poison_q   <= route_poison;
+    end
   end
 
   // FILL STAGE
@@ -415,7 +441,11 @@ module ak_tracker_merge_stage
   end
 
   always_ff @(posedge clk) begin
-    fill_target_q <= fill_target;
+    if (!rst_n) begin
+      fill_target_q <= '0;
+    end else begin
+      fill_target_q <= fill_target;
+    end
   end
 
   // MERGE DONE
@@ -455,7 +485,11 @@ module ak_tracker_merge_stage
   end
 
   always_ff @(posedge clk) begin
-    merge_done_entry <= fill_target_q;
+    if (!rst_n) begin
+      merge_done_entry <= '0;
+    end else begin
+      merge_done_entry <= fill_target_q;
+    end
   end
 
   always_comb begin

@@ -67,8 +67,13 @@ module ak_tracker_park
   end
 
   always_ff @(posedge clk) begin
-    event_entry   <= pick_entry;
-    event_release <= pick_release;
+    if (!rst_n) begin
+      event_entry   <= '0;
+      event_release <= '0;
+    end else begin
+      event_entry   <= pick_entry;
+      event_release <= pick_release;
+    end
   end
 
   // PARK LIMIT

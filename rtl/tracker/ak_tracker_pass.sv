@@ -216,13 +216,17 @@ module ak_tracker_pass
 
   // A bank is either loaded from a head event or picked, never both.
   always_ff @(posedge clk) begin
-    for (int bank = 0; bank < FilterBanks; bank++) begin
-      if (bank_load[bank]) begin
-        pass_q[bank] <= bypass_pass[bank];
-      end else if (pick[1][bank]) begin
-        pass_q[bank] <= pick_pass[1];
-      end else if (pick[0][bank]) begin
-        pass_q[bank] <= pick_pass[0];
+    if (!rst_n) begin
+      pass_q <= '0;
+    end else begin
+      for (int bank = 0; bank < FilterBanks; bank++) begin
+        if (bank_load[bank]) begin
+          pass_q[bank] <= bypass_pass[bank];
+        end else if (pick[1][bank]) begin
+          pass_q[bank] <= pick_pass[1];
+        end else if (pick[0][bank]) begin
+          pass_q[bank] <= pick_pass[0];
+        end
       end
     end
   end
@@ -320,14 +324,18 @@ module ak_tracker_pass
 
   always_ff @(posedge clk) begin
     logic [RecallWidth-1:0] tail;
-    tail = recall_tail_q;
-    for (int port = 0; port < FilterResultPorts; port++) begin
-      if (victim_taken[port]) begin
-        recall_q[tail].line   <= result[port].victim_line;
-        recall_q[tail].set    <= result[port].set;
-        recall_q[tail].way    <= result[port].victim_way;
-        recall_q[tail].waiter <= result[port].entry;
-        tail = tail + 1'b1;
+    if (!rst_n) begin
+      recall_q <= '0;
+    end else begin
+      tail = recall_tail_q;
+      for (int port = 0; port < FilterResultPorts; port++) begin
+        if (victim_taken[port]) begin
+          recall_q[tail].line   <= result[port].victim_line;
+          recall_q[tail].set    <= result[port].set;
+          recall_q[tail].way    <= result[port].victim_way;
+          recall_q[tail].waiter <= result[port].entry;
+          tail = tail + 1'b1;
+        end
       end
     end
   end
@@ -480,7 +488,9 @@ module ak_tracker_pass
   end
 
   always_ff @(posedge clk) begin
-    if (snoop_load) begin
+    if (!rst_n) begin
+      snoop_q <= '0;
+    end else if (snoop_load) begin
       snoop_q <= next_snoop;
     end
   end

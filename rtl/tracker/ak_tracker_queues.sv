@@ -98,16 +98,25 @@ module ak_tracker_queues
   end
 
   always_ff @(posedge clk) begin
-    staged_address_q <= link_address;
-    staged_link_q    <= push_entry;
+    if (!rst_n) begin
+      staged_address_q <= '0;
+      staged_link_q    <= '0;
+    end else begin
+      staged_address_q <= link_address;
+      staged_link_q    <= push_entry;
+    end
   end
 
   // LINK ARRAY
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : g_link
     always_ff @(posedge clk) begin
-      for (int port = 0; port < NUM_PUSH; port++) begin
-        if (staged_write_q[port] && staged_address_q[port] == EntryWidth'(entry)) begin
-          link_q[entry] <= staged_link_q[port];
+      if (!rst_n) begin
+        link_q[entry] <= '0;
+      end else begin
+        for (int port = 0; port < NUM_PUSH; port++) begin
+          if (staged_write_q[port] && staged_address_q[port] == EntryWidth'(entry)) begin
+            link_q[entry] <= staged_link_q[port];
+          end
         end
       end
     end

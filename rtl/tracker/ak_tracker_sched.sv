@@ -307,10 +307,17 @@ module ak_tracker_sched
   end
 
   always_ff @(posedge clk) begin
-    push_queue     <= push_queue_d;
-    push_entry     <= push_entry_d;
-    coh_push_queue <= coh_queue_d;
-    coh_push_entry <= coh_entry_d;
+    if (!rst_n) begin
+      push_queue     <= '0;
+      push_entry     <= '0;
+      coh_push_queue <= '0;
+      coh_push_entry <= '0;
+    end else begin
+      push_queue     <= push_queue_d;
+      push_entry     <= push_entry_d;
+      coh_push_queue <= coh_queue_d;
+      coh_push_entry <= coh_entry_d;
+    end
   end
 
   // RETIREMENT
@@ -350,13 +357,18 @@ module ak_tracker_sched
   end
 
   always_ff @(posedge clk) begin
-    for (int port = 0; port < NumRetirePorts; port++) begin
-      if (port != CascadePort) begin
-        wake_entry_q[port] <= entry_next[IndexWidth'(retire_entry[port])];
+    if (!rst_n) begin
+      wake_entry_q   <= '0;
+      waiter_entry_q <= '0;
+    end else begin
+      for (int port = 0; port < NumRetirePorts; port++) begin
+        if (port != CascadePort) begin
+          wake_entry_q[port] <= entry_next[IndexWidth'(retire_entry[port])];
+        end
       end
+      wake_entry_q[CascadePort] <= cascade_next;
+      waiter_entry_q <= entry_waiter[IndexWidth'(retire_queue_entry)];
     end
-    wake_entry_q[CascadePort] <= cascade_next;
-    waiter_entry_q <= entry_waiter[IndexWidth'(retire_queue_entry)];
   end
 
   assign wake_valid = wake_valid_q;
@@ -385,7 +397,10 @@ module ak_tracker_sched
   end
 
   always_ff @(posedge clk) begin
-    if (claim_valid) begin
+    if (!rst_n) begin
+      forward_entry_q  <= '0;
+      forward_poison_q <= 1'b0;
+    end else if (claim_valid) begin
       forward_entry_q  <= claim_entry;
       forward_poison_q <= amo_issue_poison;
     end

@@ -336,10 +336,17 @@ module ak_tracker_steps
   end
 
   always_ff @(posedge clk) begin
-    push_queue     <= push_queue_d;
-    push_entry     <= push_entry_d;
-    coh_push_queue <= coh_queue_d;
-    coh_push_entry <= coh_entry_d;
+    if (!rst_n) begin
+      push_queue     <= '0;
+      push_entry     <= '0;
+      coh_push_queue <= '0;
+      coh_push_entry <= '0;
+    end else begin
+      push_queue     <= push_queue_d;
+      push_entry     <= push_entry_d;
+      coh_push_queue <= coh_queue_d;
+      coh_push_entry <= coh_entry_d;
+    end
   end
 
 endmodule

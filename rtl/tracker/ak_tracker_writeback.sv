@@ -101,12 +101,20 @@ module ak_tracker_writeback
   logic    [NumLanes-1:0][LineAddrWidth-1:0] stage_line_q;
 
   always_ff @(posedge clk) begin
-    first_write_q <= is_write(compare_req[0].op);
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      stage_writeback_q[lane] <= compare_req[lane].op == TrkWrEvict;
-      stage_evict_q[lane]     <= compare_req[lane].op == TrkEvict;
-      stage_poison_q[lane]    <= compare_req[lane].poison;
-      stage_line_q[lane]      <= compare_req[lane].line;
+    if (!rst_n) begin
+      first_write_q     <= 1'b0;
+      stage_writeback_q <= '0;
+      stage_evict_q     <= '0;
+      stage_poison_q    <= '0;
+      stage_line_q      <= '0;
+    end else begin
+      first_write_q <= is_write(compare_req[0].op);
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        stage_writeback_q[lane] <= compare_req[lane].op == TrkWrEvict;
+        stage_evict_q[lane]     <= compare_req[lane].op == TrkEvict;
+        stage_poison_q[lane]    <= compare_req[lane].poison;
+        stage_line_q[lane]      <= compare_req[lane].line;
+      end
     end
   end
 
@@ -511,13 +519,21 @@ module ak_tracker_writeback
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      if (check_grant[lane]) begin
-        quarantined_q[lane] <= wb_check_quarantined;
-        live_q[lane]        <= wb_check_live;
-        line_live_q[lane]   <= wb_check_line_live;
-        locked_q[lane]      <= merge_set_refused[IndexWidth'(head_route[lane].target)];
-        answered_q[lane]    <= wb_check_set_answered;
+    if (!rst_n) begin
+      quarantined_q <= '0;
+      live_q        <= '0;
+      line_live_q   <= '0;
+      locked_q      <= '0;
+      answered_q    <= '0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (check_grant[lane]) begin
+          quarantined_q[lane] <= wb_check_quarantined;
+          live_q[lane]        <= wb_check_live;
+          line_live_q[lane]   <= wb_check_line_live;
+          locked_q[lane]      <= merge_set_refused[IndexWidth'(head_route[lane].target)];
+          answered_q[lane]    <= wb_check_set_answered;
+        end
       end
     end
   end
