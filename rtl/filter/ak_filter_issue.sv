@@ -99,8 +99,12 @@ module ak_filter_issue
   end
 
   always_ff @(posedge clk) begin
-    for (int bank = 0; bank < FilterBanks; bank++) begin
-      recent_row_q[bank] <= {recent_row_q[bank][StagesInFlight-2:0], read_row[bank]};
+    if (!rst_n) begin
+      recent_row_q <= '0;
+    end else begin
+      for (int bank = 0; bank < FilterBanks; bank++) begin
+        recent_row_q[bank] <= {recent_row_q[bank][StagesInFlight-2:0], read_row[bank]};
+      end
     end
   end
 
@@ -190,8 +194,13 @@ module ak_filter_issue
   logic         [FilterBanks-1:0] issued_locked_q;
 
   always_ff @(posedge clk) begin
-    issued_q        <= head;
-    issued_locked_q <= head_locked;
+    if (!rst_n) begin
+      issued_q        <= '0;
+      issued_locked_q <= '0;
+    end else begin
+      issued_q        <= head;
+      issued_locked_q <= head_locked;
+    end
   end
 
   // The set and the need for busy ways go with the lane, because the busy

@@ -80,7 +80,11 @@ module ak_filter_lane
   end
 
   always_ff @(posedge clk) begin
-    if (issue_valid) begin
+    if (!rst_n) begin
+      read_bank_q  <= '0;
+      read_row_q   <= '0;
+      read_query_q <= 1'b0;
+    end else if (issue_valid) begin
       read_bank_q  <= issue_bank;
       read_row_q   <= issue_row;
       read_query_q <= issue_query;
@@ -131,13 +135,25 @@ module ak_filter_lane
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid_q) begin
+    if (!rst_n) begin
+      decide_pass_q   <= '0;
+      decide_locked_q <= 1'b0;
+      decide_single_q <= 1'b0;
+      decide_double_q <= 1'b0;
+      decide_busy_q   <= '0;
+    end else if (read_valid_q) begin
       decide_pass_q   <= read_pass;
       decide_locked_q <= read_locked;
       decide_single_q <= !read_locked && (way_single != '0);
       decide_double_q <= !read_locked && (way_double != '0);
-      decide_lru_q    <= read_word[FilterWays*WayWidth+:LruWidth];
       decide_busy_q   <= busy_ways;
+    end
+  end
+
+  // Set words go without reset, as the bank that holds them does
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      decide_lru_q <= read_word[FilterWays*WayWidth+:LruWidth];
       for (int index = 0; index < FilterWays; index++) begin
         decide_tags_q[index]      <= way_data[index][TagLsb+:TagWidth];
         decide_presence_q[index]  <= way_data[index][PresenceLsb+:NumHosts];
@@ -262,12 +278,22 @@ module ak_filter_lane
   end
 
   always_ff @(posedge clk) begin
-    if (decide_valid_q) begin
+    if (!rst_n) begin
+      write_set_q    <= '0;
+      write_result_q <= '0;
+      write_line_q   <= '0;
+      write_source_q <= SrcHost0;
+    end else if (decide_valid_q) begin
       write_set_q    <= decide_set;
       write_result_q <= decide_result;
       write_line_q   <= decide_pass_q.line;
       write_source_q <= decide_pass_q.source;
-      write_lru_q    <= lru_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide_valid_q) begin
+      write_lru_q <= lru_next;
       for (int index = 0; index < FilterWays; index++) begin
         if (update && (way == FilterWayWidth'(index))) begin
           write_tags_q[index]      <= allocate ? decide_pass_q.line[LineAddrWidth-1:SetBits] :

@@ -126,7 +126,10 @@ module ak_filter_lock
   end
 
   always_ff @(posedge clk) begin
-    if (poll_valid) begin
+    if (!rst_n) begin
+      poll_entry_q <= '0;
+      poll_clear_q <= 1'b0;
+    end else if (poll_valid) begin
       poll_entry_q <= poll_index;
       poll_clear_q <= poll_busy == '0;
     end
@@ -201,7 +204,10 @@ module ak_filter_lock
   assign clear_pick = clear_grant & ~(clear_entry_q &{LockEntries{clear_valid_q}});
 
   always_ff @(posedge clk) begin
-    if (!clear_valid_q || clear_fire) begin
+    if (!rst_n) begin
+      clear_entry_q <= '0;
+      clear_set_q   <= '0;
+    end else if (!clear_valid_q || clear_fire) begin
       clear_entry_q <= clear_pick;
       for (int entry = 0; entry < LockEntries; entry++) begin
         if (clear_pick[entry]) begin
@@ -265,9 +271,13 @@ module ak_filter_lock
   end
 
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < LockEntries; entry++) begin
-      if (alloc_grant[entry]) begin
-        set_q[entry] <= alloc_set;
+    if (!rst_n) begin
+      set_q <= '0;
+    end else begin
+      for (int entry = 0; entry < LockEntries; entry++) begin
+        if (alloc_grant[entry]) begin
+          set_q[entry] <= alloc_set;
+        end
       end
     end
   end

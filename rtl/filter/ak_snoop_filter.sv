@@ -46,8 +46,13 @@ module ak_snoop_filter
   logic [FilterWays-1:0]                 shared_way_mask_q;
 
   always_ff @(posedge clk) begin
-    way_mask_q        <= cfg.filter_way_mask;
-    shared_way_mask_q <= cfg.shared_way_mask;
+    if (!rst_n) begin
+      way_mask_q        <= '1;
+      shared_way_mask_q <= '1;
+    end else begin
+      way_mask_q        <= cfg.filter_way_mask;
+      shared_way_mask_q <= cfg.shared_way_mask;
+    end
   end
 
   // ISSUE
