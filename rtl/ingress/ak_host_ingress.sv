@@ -581,7 +581,9 @@ module ak_host_ingress
   end
 
   always_ff @(posedge clk) begin
-    if (birsp_valid && birsp_ready) begin
+    if (!rst_n) begin
+      birsp.arrived_tag <= '0;
+    end else if (birsp_valid && birsp_ready) begin
       birsp.arrived_tag <= birsp_tag;
     end
   end

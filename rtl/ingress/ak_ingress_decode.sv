@@ -65,9 +65,16 @@ module ak_ingress_decode
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid && in_ready) begin
+    if (!rst_n) begin
+      d1_header_q <= '0;
+    end else if (in_valid && in_ready) begin
       d1_header_q <= in_header;
-      d1_data_q   <= in_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      d1_data_q <= in_data;
     end
   end
 
@@ -124,11 +131,20 @@ module ak_ingress_decode
   end
 
   always_ff @(posedge clk) begin
-    if (d1_advance) begin
+    if (!rst_n) begin
+      d2_header_q     <= '0;
+      d2_op_q         <= TrkRd;
+      d2_early_code_q <= ErrNone;
+    end else if (d1_advance) begin
       d2_header_q     <= d1_header_q;
-      d2_data_q       <= d1_data_q;
       d2_op_q         <= op;
       d2_early_code_q <= early_code;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d1_advance) begin
+      d2_data_q <= d1_data_q;
     end
   end
 
@@ -152,6 +168,7 @@ module ak_ingress_decode
       .NUM_WINDOWS(NumWindows)
   ) u_window (
       .clk        (clk),
+      .rst_n      (rst_n),
       .windows    (windows),
       .load       (d1_advance),
       .granule    (d1_header_q.addr[HostAddrWidth-1:WindowGranuleWidth]),

@@ -78,7 +78,9 @@ module ak_ingress_fill
   end
 
   always_ff @(posedge clk) begin
-    if (written) begin
+    if (!rst_n) begin
+      fill_entry <= '0;
+    end else if (written) begin
       fill_entry <= head.report;
     end
   end

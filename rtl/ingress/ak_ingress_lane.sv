@@ -185,14 +185,27 @@ module ak_ingress_lane
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner_q  <= '0;
+      ticket_q <= '0;
+      slot_q   <= '0;
+    end else begin
+      for (int i = 0; i < ROUTE_DEPTH; i++) begin
+        if (keep && (free_index == RouteIndexWidth'(i))) begin
+          owner_q[i]  <= alloc_entry;
+          ticket_q[i] <= writeback_head.ticket;
+        end
+        if (route_match[i]) begin
+          slot_q[i] <= route_slot;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int i = 0; i < ROUTE_DEPTH; i++) begin
       if (keep && (free_index == RouteIndexWidth'(i))) begin
-        owner_q[i]  <= alloc_entry;
-        ticket_q[i] <= writeback_head.ticket;
-        data_q[i]   <= writeback_head.data;
-      end
-      if (route_match[i]) begin
-        slot_q[i] <= route_slot;
+        data_q[i] <= writeback_head.data;
       end
     end
   end

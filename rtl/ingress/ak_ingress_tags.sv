@@ -70,8 +70,13 @@ module ak_ingress_tags
   end
 
   always_ff @(posedge clk) begin
-    ndr_release_tag_q <= ndr_clear_tag;
-    drs_release_tag_q <= drs_clear_tag;
+    if (!rst_n) begin
+      ndr_release_tag_q <= '0;
+      drs_release_tag_q <= '0;
+    end else begin
+      ndr_release_tag_q <= ndr_clear_tag;
+      drs_release_tag_q <= drs_clear_tag;
+    end
   end
 
   assign ndr_landing = ndr_release_q && !ndr_retaken_q;

@@ -105,7 +105,9 @@ module ak_ingress_validate
 
   // REPORT STAGE
   always_ff @(posedge clk) begin
-    if (load && report_needed) begin
+    if (!rst_n) begin
+      report_q <= '0;
+    end else if (load && report_needed) begin
       report_q <= report;
     end
   end

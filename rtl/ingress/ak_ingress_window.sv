@@ -5,6 +5,7 @@ module ak_ingress_window
     parameter int unsigned NUM_WINDOWS = 1
 ) (
     input  logic                           clk,
+    input  logic                           rst_n,
     input  window_t [     NUM_WINDOWS-1:0] windows,     // lowest index wins on overlap
     input  logic                           load,
     input  logic    [HostGranuleWidth-1:0] granule,
@@ -24,7 +25,10 @@ module ak_ingress_window
   // The DPA needs only the low offset bits, so it is summed here with the
   // offset. This keeps the adder off the hit select in stage 2.
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (!rst_n) begin
+      offset_q <= '0;
+      dpa_q    <= '0;
+    end else if (load) begin
       for (int w = 0; w < NUM_WINDOWS; w++) begin
         offset_q[w] <= {1'b0, granule} - {1'b0, windows[w].host_base};
         dpa_q[w] <= granule[DpaGranuleWidth-1:0] - windows[w].host_base[DpaGranuleWidth-1:0] +
