@@ -131,12 +131,22 @@ module ak_egress_drs
   // A poisoned line is never granted, so its state falls back to GrantI here
   // whatever the descriptor carried.
   always_ff @(posedge clk) begin
-    if (accepted) begin
+    if (!rst_n) begin
+      land_atomic_q <= 1'b0;
+      land_tag_q    <= '0;
+      land_poison_q <= 1'b0;
+      land_state_q  <= GrantI;
+    end else if (accepted) begin
       land_atomic_q <= amo_accept;
       land_tag_q    <= amo_accept ? amo_rsp.tag : trk_rsp.tag;
       land_poison_q <= amo_accept ? amo_rsp.poison : trk_rsp.poison;
       land_state_q  <= (amo_accept || trk_rsp.poison) ? GrantI : trk_rsp.state;
-      land_value_q  <= amo_rsp.data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accepted) begin
+      land_value_q <= amo_rsp.data;
     end
   end
 

@@ -140,11 +140,16 @@ module ak_host_egress
   end
 
   always_ff @(posedge clk) begin
-    if (ndr_sent) begin
-      tag_free.ndr_tag <= ndr_tag;
-    end
-    if (drs_sent) begin
-      tag_free.drs_tag <= drs_tag;
+    if (!rst_n) begin
+      tag_free.ndr_tag <= '0;
+      tag_free.drs_tag <= '0;
+    end else begin
+      if (ndr_sent) begin
+        tag_free.ndr_tag <= ndr_tag;
+      end
+      if (drs_sent) begin
+        tag_free.drs_tag <= drs_tag;
+      end
     end
   end
 
