@@ -130,7 +130,10 @@ module ak_regs
   assign read_access  = psel && penable && !pwrite && pready;
 
   always_ff @(posedge clk) begin
-    if (access_setup) begin
+    if (!rst_n) begin
+      word_addr    <= '0;
+      misaligned_q <= 1'b0;
+    end else if (access_setup) begin
       word_addr    <= {paddr[ApbAddrWidth-1:2], 2'b00};
       misaligned_q <= paddr[1:0] != 2'b00;
     end
@@ -507,7 +510,9 @@ module ak_regs
   end
 
   always_ff @(posedge clk) begin
-    if (access_setup) begin
+    if (!rst_n) begin
+      read_select_q <= '0;
+    end else if (access_setup) begin
       read_select_q <= read_select;
     end
   end
