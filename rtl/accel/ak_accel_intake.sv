@@ -124,13 +124,20 @@ module ak_accel_intake
 
   // RECORDS
   always_ff @(posedge clk) begin
-    if (beat_write) begin
-      burst_of_slot_q[beat_slot] <= beat_burst;
-    end
-    if (record_write) begin
-      partner_burst_q[record_entry]  <= record_read_burst;
-      partner_slot_q[record_entry]   <= record_read_slot;
-      partner_offset_q[record_entry] <= record_offset;
+    if (!rst_n) begin
+      burst_of_slot_q  <= '0;
+      partner_burst_q  <= '0;
+      partner_slot_q   <= '0;
+      partner_offset_q <= '0;
+    end else begin
+      if (beat_write) begin
+        burst_of_slot_q[beat_slot] <= beat_burst;
+      end
+      if (record_write) begin
+        partner_burst_q[record_entry]  <= record_read_burst;
+        partner_slot_q[record_entry]   <= record_read_slot;
+        partner_offset_q[record_entry] <= record_offset;
+      end
     end
   end
 
@@ -240,15 +247,28 @@ module ak_accel_intake
   end
 
   always_ff @(posedge clk) begin
-    if (accepted) begin
+    if (!rst_n) begin
+      land_slot_q       <= '0;
+      land_burst_q      <= '0;
+      land_poison_q     <= 1'b0;
+      land_resp_q       <= RespOkay;
+      land_offset_q     <= '0;
+      land_entry_q      <= '0;
+      land_write_resp_q <= RespOkay;
+    end else if (accepted) begin
       land_slot_q       <= next_slot;
       land_burst_q      <= next_burst;
       land_poison_q     <= next_poison;
       land_resp_q       <= next_resp;
-      land_value_q      <= (amo_ready && !amo_rsp.poison) ? amo_rsp.data : '0;
       land_offset_q     <= partner_offset_q[write_index];
       land_entry_q      <= next_entry;
       land_write_resp_q <= next_write_resp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accepted) begin
+      land_value_q <= (amo_ready && !amo_rsp.poison) ? amo_rsp.data : '0;
     end
   end
 

@@ -144,7 +144,9 @@ module ak_accel_lane
   end
 
   always_ff @(posedge clk) begin
-    if (fill_written) begin
+    if (!rst_n) begin
+      fill_entry <= '0;
+    end else if (fill_written) begin
       fill_entry <= fill_head.entry;
     end
   end

@@ -159,7 +159,10 @@ module ak_accel_order
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_fire) begin
+    if (!rst_n) begin
+      id_q   <= '0;
+      next_q <= '0;
+    end else if (alloc_fire) begin
       id_q[alloc_entry] <= alloc_id;
       if (!append_to_empty) begin
         next_q[tail_entry] <= alloc_entry;
@@ -179,7 +182,9 @@ module ak_accel_order
   end
 
   always_ff @(posedge clk) begin
-    if (send_fire) begin
+    if (!rst_n) begin
+      handoff_entry_q <= '0;
+    end else if (send_fire) begin
       handoff_entry_q <= next_q[send_entry];
     end
   end

@@ -650,7 +650,9 @@ module ak_accel_port
   end
 
   always_ff @(posedge clk) begin
-    if (elog_load && log_valid != '0) begin
+    if (!rst_n) begin
+      elog.entry <= '0;
+    end else if (elog_load && log_valid != '0) begin
       elog.entry <= log_chosen;
     end
   end

@@ -142,20 +142,29 @@ module ak_accel_read_return
 
   // RECORDS
   always_ff @(posedge clk) begin
-    if (burst_write) begin
-      burst_len_q[burst_entry]  <= burst_len;
-      burst_resp_q[burst_entry] <= burst_resp;
-    end
-    if (beat_write) begin
-      if (beat_first) begin
-        first_q[beat_burst] <= beat_slot;
-      end else begin
-        next_q[beat_previous] <= beat_slot;
+    if (!rst_n) begin
+      burst_len_q  <= '0;
+      burst_resp_q <= '0;
+      first_q      <= '0;
+      next_q       <= '0;
+      poison_q     <= '0;
+      resp_q       <= '0;
+    end else begin
+      if (burst_write) begin
+        burst_len_q[burst_entry]  <= burst_len;
+        burst_resp_q[burst_entry] <= burst_resp;
       end
-    end
-    if (beat_land) begin
-      poison_q[beat_land_slot] <= beat_land_poison;
-      resp_q[beat_land_slot]   <= beat_land_resp;
+      if (beat_write) begin
+        if (beat_first) begin
+          first_q[beat_burst] <= beat_slot;
+        end else begin
+          next_q[beat_previous] <= beat_slot;
+        end
+      end
+      if (beat_land) begin
+        poison_q[beat_land_slot] <= beat_land_poison;
+        resp_q[beat_land_slot]   <= beat_land_resp;
+      end
     end
   end
 
@@ -196,7 +205,12 @@ module ak_accel_read_return
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (!rst_n) begin
+      id_q      <= '0;
+      refused_q <= RespOkay;
+      left_q    <= '0;
+      slot_q    <= '0;
+    end else if (load) begin
       id_q      <= send_id;
       refused_q <= burst_resp_q[send_entry];
       left_q    <= burst_len_q[send_entry];
@@ -220,7 +234,9 @@ module ak_accel_read_return
   // A refused burst carries no data. Poisoned data goes out with every
   // RPOISON bit set, and any beat that is not OKAY carries zeros.
   always_ff @(posedge clk) begin
-    if (issue) begin
+    if (!rst_n) begin
+      stage_q <= '0;
+    end else if (issue) begin
       stage_q.id        <= id_q;
       stage_q.data      <= '0;
       stage_q.last      <= left_q == '0;

@@ -169,7 +169,12 @@ module ak_accel_read_split
   end
 
   always_ff @(posedge clk) begin
-    if (start_fire) begin
+    if (!rst_n) begin
+      active_burst_q    <= '0;
+      active_line_q     <= '0;
+      active_left_q     <= '0;
+      active_previous_q <= '0;
+    end else if (start_fire) begin
       active_burst_q    <= order_entry;
       active_line_q     <= ar.addr[AccAddrWidth-1:LineOffsetWidth] + 1'b1;
       active_left_q     <= ar.len[BeatWidth-1:0];
@@ -232,14 +237,19 @@ module ak_accel_read_split
   end
 
   always_ff @(posedge clk) begin
-    if ((start_fire && refused) || (atomic_fire && atomic_refused)) begin
-      local_burst <= order_entry;
-    end
-    if (start_fire && refused) begin
-      log_entry.class_id <= verdict.log_class;
-      log_entry.source   <= SrcAccel;
-      log_entry.tag      <= HostTagWidth'(ar.id);
-      log_entry.addr     <= HostAddrWidth'(ar.addr);
+    if (!rst_n) begin
+      local_burst <= '0;
+      log_entry   <= '0;
+    end else begin
+      if ((start_fire && refused) || (atomic_fire && atomic_refused)) begin
+        local_burst <= order_entry;
+      end
+      if (start_fire && refused) begin
+        log_entry.class_id <= verdict.log_class;
+        log_entry.source   <= SrcAccel;
+        log_entry.tag      <= HostTagWidth'(ar.id);
+        log_entry.addr     <= HostAddrWidth'(ar.addr);
+      end
     end
   end
 

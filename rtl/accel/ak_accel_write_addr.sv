@@ -118,7 +118,9 @@ module ak_accel_write_addr
   end
 
   always_ff @(posedge clk) begin
-    if (fire && refused) begin
+    if (!rst_n) begin
+      log_entry <= '0;
+    end else if (fire && refused) begin
       log_entry.class_id <= verdict.log_class;
       log_entry.source   <= SrcAccel;
       log_entry.tag      <= HostTagWidth'(aw.id);

@@ -224,16 +224,23 @@ module ak_accel_write_data
   end
 
   always_ff @(posedge clk) begin
-    if (fire && wants_local) begin
-      local_entry  <= head.entry;
-      local_resp   <= (head.kind == KindError) ? head.resp : RespSlvErr;
-      local_atomic <= head.kind == KindAtomic;
-    end
-    if (fire && wants_log) begin
-      log_entry.class_id <= log_class;
-      log_entry.source   <= SrcAccel;
-      log_entry.tag      <= HostTagWidth'(head.ax.id);
-      log_entry.addr     <= HostAddrWidth'(head.ax.addr);
+    if (!rst_n) begin
+      local_entry  <= '0;
+      local_resp   <= RespOkay;
+      local_atomic <= 1'b0;
+      log_entry    <= '0;
+    end else begin
+      if (fire && wants_local) begin
+        local_entry  <= head.entry;
+        local_resp   <= (head.kind == KindError) ? head.resp : RespSlvErr;
+        local_atomic <= head.kind == KindAtomic;
+      end
+      if (fire && wants_log) begin
+        log_entry.class_id <= log_class;
+        log_entry.source   <= SrcAccel;
+        log_entry.tag      <= HostTagWidth'(head.ax.id);
+        log_entry.addr     <= HostAddrWidth'(head.ax.addr);
+      end
     end
   end
 

@@ -48,11 +48,15 @@ module ak_accel_write_return
   // ANSWERS
   // The first error of a burst is its answer.
   always_ff @(posedge clk) begin
-    if (complete_valid && (complete_resp != RespOkay) && (resp_q[complete_entry] == RespOkay)) begin
-      resp_q[complete_entry] <= complete_resp;
-    end
-    if (record_write) begin
-      resp_q[record_entry] <= record_resp;
+    if (!rst_n) begin
+      resp_q <= '0;
+    end else begin
+      if (complete_valid && (complete_resp != RespOkay) && (resp_q[complete_entry] == RespOkay)) begin
+        resp_q[complete_entry] <= complete_resp;
+      end
+      if (record_write) begin
+        resp_q[record_entry] <= record_resp;
+      end
     end
   end
 
