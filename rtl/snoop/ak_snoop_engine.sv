@@ -527,7 +527,15 @@ module ak_snoop_engine
     end
 
     always_ff @(posedge clk) begin
-      if (slot_alloc[slot]) begin
+      if (!rst_n) begin
+        slot_set_q[slot]       <= 1'b0;
+        slot_line_q[slot]      <= '0;
+        slot_tag_q[slot]       <= '0;
+        slot_entry_q[slot]     <= '0;
+        slot_may_dirty_q[slot] <= 1'b0;
+        slot_land_q[slot]      <= 1'b0;
+        slot_partner_q[slot]   <= '0;
+      end else if (slot_alloc[slot]) begin
         slot_set_q[slot]       <= setinv_accept;
         slot_line_q[slot]      <= accept_line;
         slot_tag_q[slot]       <= tag_offer[SlotHost];
@@ -564,7 +572,10 @@ module ak_snoop_engine
     end
 
     always_ff @(posedge clk) begin
-      if (start) begin
+      if (!rst_n) begin
+        setinv_slot_q[invalidation] <= '0;
+        setinv_set_q[invalidation]  <= '0;
+      end else if (start) begin
         setinv_slot_q[invalidation] <= slot_offer;
         setinv_set_q[invalidation]  <= setinv.req.set[SetBits-1:0];
       end
@@ -589,7 +600,9 @@ module ak_snoop_engine
   end
 
   always_ff @(posedge clk) begin
-    if (inv_finish) begin
+    if (!rst_n) begin
+      done_q <= '0;
+    end else if (inv_finish) begin
       done_q <= '{
           entry: resolve_entry,
           dirty: outcome_dirty,
@@ -651,7 +664,11 @@ module ak_snoop_engine
   end
 
   always_ff @(posedge clk) begin
-    grant_line_q <= filter.result_line;
+    if (!rst_n) begin
+      grant_line_q <= '0;
+    end else begin
+      grant_line_q <= filter.result_line;
+    end
   end
 
   always_comb begin

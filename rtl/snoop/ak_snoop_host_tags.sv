@@ -184,7 +184,11 @@ module ak_snoop_host_tags
   end
 
   always_ff @(posedge clk) begin
-    if (quarantine_write) begin
+    if (!rst_n) begin
+      held_tag_q  <= '0;
+      held_set_q  <= '0;
+      held_line_q <= '0;
+    end else if (quarantine_write) begin
       held_tag_q[newest_q]  <= timeout_tag;
       held_set_q[newest_q]  <= timeout_set;
       held_line_q[newest_q] <= timeout_line;
@@ -259,7 +263,11 @@ module ak_snoop_host_tags
     end
 
     always_ff @(posedge clk) begin
-      index_q[tag] <= next.index;
+      if (!rst_n) begin
+        index_q[tag] <= '0;
+      end else begin
+        index_q[tag] <= next.index;
+      end
     end
   end
 

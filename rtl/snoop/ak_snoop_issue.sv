@@ -77,7 +77,12 @@ module ak_snoop_issue
   end
 
   always_ff @(posedge clk) begin
-    if (accept_valid) begin
+    if (!rst_n) begin
+      stage_slot_q      <= '0;
+      stage_tag_q       <= '0;
+      stage_set_q       <= '0;
+      stage_host_line_q <= '0;
+    end else if (accept_valid) begin
       stage_slot_q      <= accept_slot;
       stage_tag_q       <= accept_tag;
       stage_set_q       <= accept_set;

@@ -191,13 +191,24 @@ module ak_snoop_resolve
   end
 
   always_ff @(posedge clk) begin
-    if (capture) begin
+    if (!rst_n) begin
+      r1_host_q   <= '0;
+      r1_tag_q    <= '0;
+      r1_state_q  <= '0;
+      r1_poison_q <= 1'b0;
+      r1_entry_q  <= '0;
+    end else if (capture) begin
       r1_host_q   <= rsp_index;
       r1_tag_q    <= rsp[rsp_index].tag;
       r1_state_q  <= rsp[rsp_index].state;
-      r1_data_q   <= rsp[rsp_index].data;
       r1_poison_q <= rsp[rsp_index].poison;
       r1_entry_q  <= lookup_entry[rsp_index];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      r1_data_q <= rsp[rsp_index].data;
     end
   end
 
@@ -255,7 +266,11 @@ module ak_snoop_resolve
   end
 
   always_ff @(posedge clk) begin
-    arrived_tag_q <= arrived_tag;
+    if (!rst_n) begin
+      arrived_tag_q <= '0;
+    end else begin
+      arrived_tag_q <= arrived_tag;
+    end
   end
 
   assign arrival_tag = arrived_tag_q;
@@ -344,7 +359,14 @@ module ak_snoop_resolve
   end
 
   always_ff @(posedge clk) begin
-    if (!timeout_wait) begin
+    if (!rst_n) begin
+      check_tag_q     <= '0;
+      check_set_q     <= '0;
+      check_line_q    <= '0;
+      check_entry_q   <= '0;
+      check_pair_q    <= '0;
+      check_partner_q <= '0;
+    end else if (!timeout_wait) begin
       check_tag_q     <= slot_tag[read_slot];
       check_set_q     <= slot_set[read_slot];
       check_line_q    <= slot_line[read_slot];

@@ -43,9 +43,13 @@ module ak_snoop_timer
   end
 
   always_ff @(posedge clk) begin
-    for (int host = 0; host < HOSTS; host++) begin
-      if (sent_valid[host]) begin
-        stamp_q[sent_slot[host]] <= now_q;
+    if (!rst_n) begin
+      stamp_q <= '0;
+    end else begin
+      for (int host = 0; host < HOSTS; host++) begin
+        if (sent_valid[host]) begin
+          stamp_q[sent_slot[host]] <= now_q;
+        end
       end
     end
   end
@@ -75,7 +79,9 @@ module ak_snoop_timer
   end
 
   always_ff @(posedge clk) begin
-    if (!hold) begin
+    if (!rst_n) begin
+      read_stamp_q <= '0;
+    end else if (!hold) begin
       read_stamp_q <= read_sent ? now_q : stamp_q[check_q];
     end else if (held_sent) begin
       read_stamp_q <= now_q;
