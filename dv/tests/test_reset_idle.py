@@ -3,8 +3,12 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
+from env import traffic
+from env.directed_host import find_handle
 from env.env import hold_reset, start_clock
-from env.uvm_env import BenchBaseTest
+from env.signals import value_of
+from env.uvm_env import BenchBaseTest, DcohBaseTest
+from model import spec
 
 RESET_CYCLES = 20
 
@@ -262,3 +266,255 @@ class test_second_reset(ResetIdleTest):
         await grant_credits(dut)
         await ClockCycles(dut.clk, IDLE_CYCLES)
         quiet.report()
+
+
+# RANDOM START
+# Every register starts from a value drawn from the seed (random_start in the
+# test list), so these tests see the flops that no reset reaches.
+
+EVENT_SLOTS = 32
+FIRST_LINE = 5
+CREDIT_WAIT_CYCLES = 200
+# Edges from the end of the enable write until the readies must be high
+ENABLE_SETTLE_CYCLES = 2
+
+# Data registers that go without reset. A random start leaves them non-zero,
+# which shows that the simulator did draw the start values.
+UNRESET_DATA = ("u_core.u_amo_unit.exec_old_q", "u_core.u_amo_unit.merge_line_q")
+
+
+def host_path(host, unit):
+    return f"u_core.u_lanes.u_{unit}0" if host == 0 else f"u_core.u_lanes.g_host1.u_{unit}1"
+
+
+def state_probes(dut):
+    """(path, value, from init done only) for state registers that must be idle."""
+    probes = [
+        ("u_core.u_tracker.u_entries.valid", 0, False),
+        ("u_core.u_tracker.u_coh_queues.filled_q", 0, False),
+        ("u_core.u_tracker.u_output.u_queues.filled_q", 0, False),
+        ("u_core.u_tracker.idle", 1, True),  # the free list loads during init
+        ("u_core.u_snoop.slot_state_q", 0, False),
+        ("u_core.u_snoop.setinv_active_q", 0, False),
+        ("u_core.u_snoop.setinv_pending_q", 0, False),
+        ("u_core.u_snoop.done_valid_q", 0, False),
+        ("u_core.u_filter.u_lock.state_q", 0, False),
+        ("u_core.u_bias.u_seq.state_q", 0, False),
+        ("u_core.u_bias.u_fill.state_q", 0, False),
+        ("u_core.u_bias.u_lock.state_q", 0, False),
+    ]
+    for name in ("skid_valid_q", "launch_valid_q", "read_valid_q", "exec_valid_q",
+                 "merge_valid_q", "forward_valid_q", "slot_valid_q", "slots_used_q",
+                 "done_valid_q"):
+        probes.append((f"u_core.u_amo_unit.{name}", 0, False))
+    for channel in (0, 1):
+        memory = f"u_core.u_mem{channel}"
+        for name in ("table_rd_valid_q", "read_count_q", "u_ar_fifo.count", "u_r_fifo.count",
+                     "u_slot_fifo.count", "u_write_side.table_wr_valid_q",
+                     "u_write_side.write_count_q", "u_write_side.u_aw_fifo.count",
+                     "u_write_side.u_wcmd_fifo.count", "u_write_side.u_w_fifo.count"):
+            probes.append((f"{memory}.{name}", 0, False))
+    for host in range(len(host_prefixes(dut))):
+        ingress = host_path(host, "ingress")
+        for fifo in ("u_req_fifo", "u_rwd_fifo", "u_req_writeback_fifo", "u_rwd_writeback_fifo"):
+            probes.append((f"{ingress}.{fifo}.count", 0, False))
+        egress = host_path(host, "egress")
+        for queue in ("u_ndr.u_queue", "u_drs.u_queue"):
+            probes.append((f"{egress}.{queue}.count", 0, False))
+    return probes
+
+
+def outbound_valids(dut):
+    names = []
+    for host in host_prefixes(dut):
+        names += [f"{host}_{channel}_valid" for channel in ("ndr", "drs", "bisnp")]
+    for memory in ("m0", "m1"):
+        names += [f"{memory}_awvalid", f"{memory}_wvalid", f"{memory}_arvalid"]
+    if has_accelerator(dut):
+        names += ["acc_rvalid", "acc_bvalid"]
+    return names + ["irq"]
+
+
+def inbound_openers(dut):
+    """Readies and credit returns, which stay low until init done and enable."""
+    names = []
+    for host in host_prefixes(dut):
+        for channel in ("req", "rwd", "birsp"):
+            names += [f"{host}_{channel}_ready", f"{host}_{channel}_credit"]
+        names += [f"{host}_{channel}_wb_credit" for channel in ("req", "rwd")]
+    if has_accelerator(dut):
+        names += ["acc_awready", "acc_wready", "acc_arready"]
+    return names
+
+
+def credit_returns(dut):
+    return [f"{host}_{name}" for host in host_prefixes(dut)
+            for name in ("req_credit", "req_wb_credit", "rwd_credit", "rwd_wb_credit",
+                         "birsp_credit")]
+
+
+class StartMonitor:
+    """Samples the ports and the state registers at every rising edge, from
+    the edges after the start of reset until the first request is sent."""
+
+    def __init__(self, env):
+        self.env = env
+        dut = env.dut
+        self.dut = dut
+        self.valids = [(name, getattr(dut, name)) for name in outbound_valids(dut)]
+        self.openers = [(name, getattr(dut, name)) for name in inbound_openers(dut)]
+        self.credits = {name: getattr(dut, name) for name in credit_returns(dut)}
+        self.readies = [(name, getattr(dut, name)) for host in host_prefixes(dut)
+                        for name in (f"{host}_req_ready", f"{host}_rwd_ready",
+                                     f"{host}_birsp_ready")]
+        self.probes = []
+        for path, value, after_init in state_probes(dut):
+            try:
+                handle = find_handle(dut, path)
+            except AttributeError as problem:
+                raise AssertionError(f"state register {path} not found ({problem})")
+            self.probes.append((path, handle, value, after_init))
+        self.armed = False
+        self.initialized = False
+        self.enabling = False  # the enable write has started
+        self.enabled = False
+        self.checked = 0
+        self.counted = {name: 0 for name in self.credits}
+        self.ready_checked = 0
+
+    def arm(self):
+        self.armed = True
+
+    def stop(self):
+        self.armed = False
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            if self.armed:
+                self.sample()
+
+    def sample(self):
+        self.checked += 1
+        cycle = self.env.cycle
+        for name, handle in self.valids:
+            if value_of(handle) != 0:
+                self.env.error(f"cycle {cycle}: {name} is {handle.value} before the first request")
+        if not self.enabling:
+            for name, handle in self.openers:
+                if value_of(handle) != 0:
+                    self.env.error(f"cycle {cycle}: {name} is {handle.value} before enable")
+        else:
+            for name, handle in self.credits.items():
+                self.counted[name] += value_of(handle) == 1
+        if self.enabled:
+            for name, handle in self.readies:
+                self.ready_checked += 1
+                if value_of(handle) != 1:
+                    self.env.error(f"cycle {cycle}: {name} is {handle.value} while enabled and idle")
+        for path, handle, value, after_init in self.probes:
+            if after_init and not self.initialized:
+                continue
+            if value_of(handle) != value:
+                self.env.error(f"cycle {cycle}: {path} is {handle.value}, idle is {value}")
+
+    def report(self):
+        assert self.checked > 0 and self.ready_checked > 0, "no cycle was checked"
+        for name, count in self.counted.items():
+            if count != spec.INBOUND_CREDITS:
+                self.env.error(f"{name}: {count} credits returned after enable, "
+                               f"expected {spec.INBOUND_CREDITS}")
+
+
+async def check_registers_at_reset(env):
+    """Every register with a reset value in the specification reads it."""
+    values = spec.reset_values(env.trackers, env.two_hosts, env.has_accel)
+    values[spec.REG_ELOG_CYCLE] = 0  # head registers read 0 while the log is empty
+    values[spec.REG_BIAS_CLEAR] = 0
+    for event in range(EVENT_SLOTS):
+        values[spec.event_reg(event)] = 0
+    for addr, want in sorted(values.items()):
+        got = await env.registers.read(addr)
+        if got != want:
+            env.error(f"register {addr:#05x} reads {got:#x} after reset, expected {want:#x}")
+    status = await env.registers.read(spec.REG_STATUS)
+    want = spec.STATUS_INIT_DONE | spec.STATUS_IDLE
+    if status != want:
+        env.error(f"STATUS {status:#x} after init, expected {want:#x}")
+
+
+class RandomStartTest(DcohBaseTest):
+    watchdog_cycles = 40_000
+    start_options = None
+
+    async def scenario(self, env):
+        dut = env.dut
+        env.require_commit_monitor()
+        for path in UNRESET_DATA:
+            if value_of(find_handle(dut, path)) == 0:
+                env.error(f"{path} starts at 0, so the registers did not start from random values")
+
+        monitor = StartMonitor(env)
+        cocotb.start_soon(monitor.run())
+        env.in_reset = True
+        dut.rst_n.value = 0
+        for agent in env.host:
+            agent.drive_reset()
+        for channel in env.memory:
+            channel.drive_reset()
+        await ClockCycles(dut.clk, RESET_SETTLE_CYCLES)
+        monitor.arm()
+        await env.reset(RESET_CYCLES - RESET_SETTLE_CYCLES)
+
+        await env.wait_init_done()
+        monitor.initialized = True
+        await check_registers_at_reset(env)
+        await env.set_default_windows()
+        await ClockCycles(dut.clk, IDLE_CYCLES // 4)
+
+        monitor.enabling = True
+        await env.registers.write(spec.REG_CTRL, 1)
+        await ClockCycles(dut.clk, ENABLE_SETTLE_CYCLES)
+        monitor.enabled = True
+        await ClockCycles(dut.clk, CREDIT_WAIT_CYCLES)
+        for agent in env.host:
+            agent.expect_ready = True
+        status = await env.registers.read(spec.REG_STATUS)
+        if status != spec.STATUS_INIT_DONE | spec.STATUS_ENABLED | spec.STATUS_IDLE:
+            env.error(f"STATUS {status:#x} after enable")
+        monitor.stop()
+        monitor.report()
+        env.check()
+
+        await self.first_requests(env)
+        await env.finish("random_start")
+
+    async def first_requests(self, env):
+        for host in range(env.hosts):
+            first = traffic.read(env, host, FIRST_LINE)
+            env.send(first)
+            await wait_answered(env, first)
+            store = traffic.write(env, host, FIRST_LINE, env.rng.getrandbits(spec.LINE_BITS))
+            env.send(store)
+            await wait_answered(env, store)
+            again = traffic.read(env, host, FIRST_LINE)
+            env.send(again)
+            await wait_answered(env, again)
+
+
+async def wait_answered(env, req, limit=4000):
+    for _ in range(limit):
+        if (req.host, req.tag) not in env.scoreboard.pending and req.accept_cycle >= 0:
+            return
+        await ClockCycles(env.dut.clk, 1)
+    env.error(f"{req.describe()} got no response")
+    env.check()
+
+
+@pyuvm.test()
+class test_random_start_idle(RandomStartTest):
+    """From random register values, reset leaves every outbound valid low,
+    keeps the inbound readies and credits closed until init done and enable,
+    gives the specified reset value on every register, keeps the state
+    registers idle until the first request, and the first read, write and
+    read back of each host complete. Run with seeds 1 to 12."""
