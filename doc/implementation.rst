@@ -47,6 +47,52 @@ path on its own line and keeps it out of the worst paths. The slacks below are t
 clock and wires estimated from fan-out, before any repair. The synthesis also gives its own
 estimate of the laid-out slack, which is shown beside them.
 
+Reset
+-----
+
+Every register whose value can reach a valid, a state register, a select, an enable, a counter,
+or the address or enable of a RAM write is reset. This holds for entry numbers, tags, slots, links,
+op codes, poison and error flags, and line addresses that are compared, and also for the select of
+a mux whose arms are equal today, because the netlist does not know that they are equal. Nothing
+relies on an initial value.
+
+Only data words go without reset, and each is written and read only while a valid that is reset
+stands for it. The contents of RAMs are not reset either, whether they sit in macros, in the flop
+arrays of the RAM wrappers or in the FIFO rings, whose counts are reset. We keep the wide words out
+of the reset to save the area and the load on the reset net.
+
+=======  ======================================================================  ==========================
+Unit     Registers without reset                                                 Qualified by
+=======  ======================================================================  ==========================
+common   ``ak_fifo`` ring and ``head_q``                                         ring count
+common   ``ak_ram_sp`` and ``ak_ram_1r1w`` arrays and ``rdata``                  the client's read valid
+mem      write side ``table_strobe_q``, ``table_value_q``                        ``table_data_pending_q``
+mem      channel ``bias.rsp_data``                                               ``bias.rsp_valid``
+amo      ``exec_line_q``, ``exec_old_q``, ``exec_alu_a_q``, ``exec_alu_b_q``,    ``exec_valid_q``
+         ``exec_swap_q``, ``exec_compare_q``
+amo      ``merge_line_q``, ``merge_old_q``, ``merge_sum_q``, ``merge_alu_a_q``,  ``merge_valid_q``
+         ``merge_alu_b_q``, ``merge_swap_q``, ``merge_byte_enable_q``
+amo      ``forward_data_q``                                                      ``forward_valid_q``
+amo      ``slot_old_q``, ``slot_line_q``                                         ``slot_valid_q``
+bias     cache ``write_bits_q``                                                  ``write_valid_q``
+bias     fill ``bits_q``, ``base_q``                                             ``state_q`` of the buffer
+bias     fill ``offer_line_q``                                                   ``offer_valid_q``
+bias     fill ``write_bits_q``                                                   ``write_valid_q``
+bias     rewrite ``base_q``, ``strobe_q``                                        ``valid_q`` of the entry
+bias     sequencer ``update_bits_q``                                             ``state_q`` (update steps)
+filter   lane ``decide_tags_q``, ``decide_presence_q``, ``decide_exclusive_q``,  ``decide_valid_q``
+         ``decide_lru_q``
+filter   lane ``write_tags_q``, ``write_presence_q``, ``write_exclusive_q``,     ``write_ram_q``
+         ``write_lru_q``
+snoop    resolve ``r1_data_q``                                                   ``r1_valid_q``
+ingress  decode ``d1_data_q``                                                    ``d1_valid_q``
+ingress  decode ``d2_data_q``                                                    ``d2_valid_q``
+ingress  lane ``data_q``                                                         ``held_q`` of the place
+egress   DRS ``land_value_q``                                                    ``land_valid_q``
+egress   snoop queue ``snoop_q``                                                 queue count
+accel    intake ``land_value_q``                                                 ``land_q``
+=======  ======================================================================  ==========================
+
 Results
 -------
 
@@ -156,10 +202,10 @@ registers, the bias lists and the resource queues no longer fail. The reset net,
 only in placement, misses by 111.4 ps in 1H, into the bias sequencer's probe answers
 (``probe_answers_q``).
 
-Both runs warn that after power-up the netlist can hold an unknown value in the tracker's
-``merge_rejected_q`` where the RTL has a known one. The choice that sets it has two equal arms, and
-its select comes from registers without reset, among them the atomic unit's ``done_q``. Only a
-gate-level simulation from power-up sees the difference.
+Both runs warned that after power-up the netlist could hold an unknown value in the tracker's
+``merge_rejected_q`` where the RTL had a known one. The choice that sets it has two equal arms, and
+its select came from registers without reset, among them the atomic unit's ``done_q``. Those
+registers are reset now (see Reset), and the figures here are from before that change.
 
 Tracker groups after the merge
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -120,6 +120,9 @@ Tests
    "", "``test_memory_backpressure``", "1H", "random ready on AW, W and AR with reordering across IDs"
    "``test_reset``", "``test_reset_in_mid_traffic``", "1H", "reset with traffic in flight, three times, then clean traffic"
    "", "``test_first_cycle_after_reset``", "1H", "valid, ready and APB driven in the first cycle after reset"
+   "``test_reset_idle``", "``test_closed_until_enable``", "1H, 2H", "ports closed in reset and until enable, the ID read in the first cycle after reset"
+   "", "``test_second_reset``", "1H, 2H", "a second reset closes the ports again"
+   "", "``test_random_start_idle``", "1H, 2H", "from random register values: no outbound valid, readies and credits closed until enable and 16 credits a class after it, every reset value, idle state registers, then a first read, write and read back"
    "``test_ordering``", "``test_b_ahead_of_r_on_shared_ids``", "1H", "reads and writes on one AXI ID with B well ahead of R"
    "", "``test_same_line_against_retirement``", "1H", "same-line requests at every gap from 0 to 119 cycles after a read"
    "", "``test_read_after_write_with_b_outstanding``", "1H", "a read allocated after an atomic answered while its B is held"
