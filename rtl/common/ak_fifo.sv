@@ -54,8 +54,14 @@ module ak_fifo #(
   assign push_ready = !full;
 
   // OUTPUT RING
+  // The ring is reset, although it holds data, because clients read fields of
+  // the head while the FIFO is empty and register them as control.
   always_ff @(posedge clk) begin
-    if (ring_push) begin
+    if (!rst_n) begin
+      for (int entry = 0; entry < RingDepth; entry++) begin
+        ring_mem[entry] <= '0;
+      end
+    end else if (ring_push) begin
       ring_mem[ring_write_q] <= ring_push_data;
     end
   end
@@ -101,7 +107,9 @@ module ak_fifo #(
     assign head_pointer = ring_read_next;
 
     always_ff @(posedge clk) begin
-      if (ring_push && (ring_write_q == ring_read_next)) begin
+      if (!rst_n) begin
+        head_q <= '0;
+      end else if (ring_push && (ring_write_q == ring_read_next)) begin
         head_q <= ring_push_data;
       end else begin
         head_q <= head_word;
