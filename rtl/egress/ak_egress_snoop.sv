@@ -69,7 +69,9 @@ module ak_egress_snoop
   end
 
   always_ff @(posedge clk) begin
-    if (push) begin
+    if (!rst_n) begin
+      snoop_q <= '0;
+    end else if (push) begin
       snoop_q[write_q] <= snoop;
     end
   end
