@@ -57,14 +57,15 @@ a mux whose arms are equal today, because the netlist does not know that they ar
 relies on an initial value.
 
 Only data words go without reset, and each is written and read only while a valid that is reset
-stands for it. The contents of RAMs are not reset either, whether they sit in macros, in the flop
-arrays of the RAM wrappers or in the FIFO rings, whose counts are reset. We keep the wide words out
-of the reset to save the area and the load on the reset net.
+stands for it. The contents of RAMs are not reset either, whether they sit in macros or in the flop
+arrays of the RAM wrappers, and that includes the RAM body of a large FIFO. A FIFO's output ring and
+head register are reset, because clients take fields of the head into control registers while the
+FIFO is empty. We keep the wide words out of the reset to save the area and the load on the reset
+net.
 
 =======  ======================================================================  ==========================
 Unit     Registers without reset                                                 Qualified by
 =======  ======================================================================  ==========================
-common   ``ak_fifo`` ring and ``head_q``                                         ring count
 common   ``ak_ram_sp`` and ``ak_ram_1r1w`` arrays and ``rdata``                  the client's read valid
 mem      write side ``table_strobe_q``, ``table_value_q``                        ``table_data_pending_q``
 mem      channel ``bias.rsp_data``                                               ``bias.rsp_valid``
@@ -89,7 +90,6 @@ ingress  decode ``d1_data_q``                                                   
 ingress  decode ``d2_data_q``                                                    ``d2_valid_q``
 ingress  lane ``data_q``                                                         ``held_q`` of the place
 egress   DRS ``land_value_q``                                                    ``land_valid_q``
-egress   snoop queue ``snoop_q``                                                 queue count
 accel    intake ``land_value_q``                                                 ``land_q``
 =======  ======================================================================  ==========================
 
