@@ -13,7 +13,7 @@ covers the case. Every test named there runs in CI (``make test``).
 Later findings are in the same table. B1 to B4 come from a review of the
 registered bias answer (one added cycle between the bias cache and the
 tracker's link stage), made before its RTL was written by a reader who had only
-the specification and a one-page note of the stage. G1 to G19 are gaps found in
+the specification and a one-page note of the stage. G1 to G20 are gaps found in
 the built design by tests and probes.
 
 .. list-table::
@@ -509,3 +509,20 @@ the built design by tests and probes.
      - The checker in ``test_tracker`` and every top-level run, with its
        covers of lane 1's offer taken twice in a row hit in
        ``test_page_bias``.
+   * - G20
+     - About 120 register blocks had no reset, among them registers whose
+       value reached a select, and the synthesis log warned that the
+       netlist could hold an unknown value in the tracker's
+       ``merge_rejected_q`` after power-up, where a select of two equal arms
+       came from registers without reset (the atomic unit's ``done_q`` among
+       them).
+     - Medium
+     - Every register whose value can reach a valid, a state register, a
+       select, an enable, a counter or a RAM write is reset, FIFO output
+       rings included. Only data words qualified by a reset valid, and RAM
+       contents, go without. The list is in the implementation notes
+       (Reset).
+     - ``test_reset_idle.test_random_start_idle`` (both builds), which starts
+       every register from a random value and checks the ports, the
+       registers and the idle state up to a first read and write. It cannot
+       see an unknown select of equal arms (Known issues).

@@ -621,6 +621,59 @@ so those two changes were made. In 1H the worst groups are the accelerator's rea
 (-254.8 ps), the bias unit and, in the tracker, the dirty flags (-30.4 ps) and three groups under
 11 ps.
 
+Reset of control registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The registers listed under Reset were given their reset in every unit. We synthesized the tracker
+on its own as under Tracker on its own, before and after that change, and ran ``make synth`` of
+the whole design after it (``SYNTH_THREADS=4``, tests running beside it).
+
+=====================  ========  ========
+Tracker                Before    After
+=====================  ========  ========
+Cells                  744,459   726,258
+Registers              64,648    64,134
+Area (um2)             95,381    93,865
+Worst slack (ps)       -263.8    -387.3
+Total negative (ps)    -467,792  -504,274
+Failing endpoints      3,520     3,206
+Failing groups         39        39
+Reset slack (ps)       +289.8    -234.3
+Estimated slack (ps)   -125      -135
+=====================  ========  ========
+
+The tracker on its own misses the worst slack of the run before by 123.5 ps. Every failing path
+still starts at an input port of the unit, and the worst now runs from the filter's result valid
+to the step queue choice (``u_steps.push_queue``) through two inverters that drive 45 and 28 loads
+and take 400 ps between them. Its logic did not change, and no register on it gained a reset. The
+reset net of the unit is not buffered before placement, and it now also reaches every entry's
+request fields. The spread of the runs under Tracker on its
+own was as large as this miss. One run was made after the change.
+
+=====================  ============  ============
+Figure                 2H            1H
+=====================  ============  ============
+Cells                  1,308,334     1,318,156
+Registers              191,323       210,244
+Area (um2)             307,916       311,660
+Worst slack (ps)       -208.5        -163.2
+Total negative (ps)    -10,223       -51,702
+Failing groups         11            19
+Estimated slack (ps)   +11           +5
+Reset slack (ps)       -21.4         -117.4
+Run time (CPU, s)      1,313.6       1,339.5
+=====================  ============  ============
+
+In the whole design the reset costs no area against the run with the parked writebacks (2H 0.1%
+less, 1H 0.4% more), and the total negative slack fell in both builds. In 2H the worst groups are
+the bias unit's fill offer line from the table base (-208.5 ps) and the engine's staged host line
+from the filter's lock state (-162.6 ps). The tracker's groups are its writeback room and credit
+flags from the route queue counts (-62.1 ps at worst) and two under 16 ps. In 1H the bias unit's
+fill and lock registers from the bias cache's staged set fail by up to 163.2 ps, the filter's lock
+poll by 152.8 ps, the tracker's entry heads and tails from the wake-up registers by up to 99.7 ps
+and the accelerator's landing slot from the engine's resolve stage by 57.0 ps. The synthesis log
+counts 479 (2H) and 8,181 (1H) register bits that are constant, against 230 and 8,437 before.
+
 Repeatable figures
 ------------------
 

@@ -108,7 +108,7 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | Egress sends each message once and makes progress within 4 cycles | proved | bounded to depth 12, no failure | `make formal` |
 | Filter keeps at most one exclusive holder per line | proved | complete for one pass | `make formal` |
 | Memory write side's AW-ahead count stays within 10 (mutant m05) | proved | unbounded, proved by k-induction (the count never passes 8) | `make formal` |
-| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -232.9 ps (1H) and -218.6 ps (2H); see Known issues | `make synth` |
+| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -163.2 ps (1H) and -208.5 ps (2H); see Known issues | `make synth` |
 
 Rates are measured over 8,192 cycles with seed 1 (the accelerator's over
 2,048). `make synth` and `make model` run outside CI. The
@@ -190,16 +190,22 @@ only compute parameters.
 ## Known issues
 
 - Neither build meets 400 MHz at the slow corner before placement
-  (`make synth`). The last runs gave -190.0 ps worst and -82.2 ns total
-  negative slack in 31 endpoint groups (2H), and -254.8 ps and -256.3 ns in
-  26 groups (1H). Groups whose RTL did not change moved by more than 100 ps
+  (`make synth`). The last runs gave -208.5 ps worst and -10.2 ns total
+  negative slack in 11 endpoint groups (2H), and -163.2 ps and -51.7 ns in
+  19 groups (1H). Groups whose RTL did not change moved by more than 100 ps
   between runs, mostly through the buffering of nets that reach every entry.
-  The groups that remain are the tracker's resource queue heads from the
-  engine's resolve stage, the bias unit's fill, lock and hot-page registers
-  from the bias cache's staged set, the engine's slot numbers, host 1's
-  ingress fill queue, the tracker's link-stage flags from the wake-up
-  registers, and in 1H the accelerator's read order. `doc/implementation.rst`
-  lists the groups of the runs.
+  The groups that remain are the bias unit's fill, lock and offer registers
+  from the bias cache's staged set and the table base, the engine's staged
+  host line and the filter's lock poll from the lock state, the tracker's
+  writeback room and credit flags and, in 1H, its entry heads and tails from
+  the wake-up registers, and the accelerator's landing slot.
+  `doc/implementation.rst` lists the groups of the runs.
+- The tracker synthesized on its own gave -387.3 ps worst slack after the
+  reset of control registers, against -263.8 ps before it, all on paths
+  from its input ports, in one run after the change
+  (`doc/implementation.rst`, Reset of control registers). Earlier runs of
+  nearly the same RTL spread as widely. In the whole design the tracker's
+  groups fail by 62.1 ps at worst (2H) and 99.7 ps (1H).
 - Found by probes, not yet fixed and with no test in the suite: with
   `INT_RESERVE` at 0, a flip that must invalidate a held line can wait
   forever behind lock waiters that hold every tracker entry. Event 2 also
@@ -288,11 +294,11 @@ only compute parameters.
   3 minutes a job should take. Most of a full-size job's time is the
   simulator evaluating the tracker's loops over every entry (see the
   verification flow notes).
-- Found in the synthesis log, not by a test: after power-up the netlist can
-  hold an unknown value in the tracker's `merge_rejected_q` where the RTL
-  has a known one, because the select of its two equal arms comes from
-  registers without reset (the atomic unit's `done_q` among them). Only a
-  gate-level simulation from power-up would see it.
+- `test_reset_idle.test_random_start_idle` starts every register from a
+  random two-state value, so it cannot show an unknown select whose two arms
+  are equal, as the tracker's `merge_rejected_q` had before its inputs were
+  reset. That rule rests on the reset audit listed in the implementation
+  notes (Reset), and no netlist was simulated from power-up.
 - The engine's completion selects the owner's request over all 256 tracker
   entries before it writes the line poison flags.
 - The tracker bench writes its inputs, and the top-level bench reads and
