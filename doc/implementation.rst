@@ -647,8 +647,11 @@ still starts at an input port of the unit, and the worst now runs from the filte
 to the step queue choice (``u_steps.push_queue``) through two inverters that drive 45 and 28 loads
 and take 400 ps between them. Its logic did not change, and no register on it gained a reset. The
 reset net of the unit is not buffered before placement, and it now also reaches every entry's
-request fields. The spread of the runs under Tracker on its
-own was as large as this miss. One run was made after the change.
+request fields. A second run with those fields left without reset, as data qualified by the entry
+state, gave -347.7 ps worst slack and -171.5 ps reset slack, with the pass register choice
+(``u_pass.pass_q``) worst. That variant was not kept, because the fields hold the op code and
+source that select the entry's steps. The spread of the runs under Tracker on its own was as large
+as this miss.
 
 =====================  ============  ============
 Figure                 2H            1H

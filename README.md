@@ -202,9 +202,10 @@ only compute parameters.
   `doc/implementation.rst` lists the groups of the runs.
 - The tracker synthesized on its own gave -387.3 ps worst slack after the
   reset of control registers, against -263.8 ps before it, all on paths
-  from its input ports, in one run after the change
-  (`doc/implementation.rst`, Reset of control registers). Earlier runs of
-  nearly the same RTL spread as widely. In the whole design the tracker's
+  from its input ports (`doc/implementation.rst`, Reset of control
+  registers). The best of two tries, -347.7 ps, left the entries' request
+  fields without reset and was not kept. Earlier runs of nearly the same
+  RTL spread as widely. In the whole design the tracker's
   groups fail by 62.1 ps at worst (2H) and 99.7 ps (1H).
 - Found by probes, not yet fixed and with no test in the suite: with
   `INT_RESERVE` at 0, a flip that must invalidate a held line can wait
