@@ -333,3 +333,12 @@ seed 1 on the committed table, recorded in its status column.
   relocated with ``run.py --check --relocate`` and run again with
   ``run.py --ids`` (seed 1), and it is killed by the progress watchdog of
   ``test_atomics.test_atomic_random_mix``.
+* The reset of control registers moved m04, m09, m17 to m21, m26, m29 to m31,
+  m33 and m37, and the tagless snoops and the engine's reset moved m22, m24
+  and m33, all with their text. They were relocated with
+  ``run.py --check --relocate``, except m30, whose text (the start of a reset
+  branch) now appears on many lines of its file and was set to its block by
+  hand. These 15 rows ran again with ``run.py --ids`` (seed 1) and all are
+  killed. m21 and m33 are killed by an error of the bench itself, on an
+  unknown value at an output (m21) and on a done for a set invalidation
+  context that the model does not hold (m33).
