@@ -168,21 +168,21 @@ Figures of the last `make coverage` run, per folder of `rtl/`:
 
 | Unit | Lines | Branches |
 |---|---|---|
-| accel | 485 of 493 (98.4%) | 477 of 477 (100%) |
-| amo | 283 of 283 (100%) | 341 of 341 (100%) |
-| bias | 1,004 of 1,005 (99.9%) | 1,176 of 1,179 (99.7%) |
+| accel | 545 of 553 (98.6%) | 543 of 543 (100%) |
+| amo | 328 of 328 (100%) | 393 of 393 (100%) |
+| bias | 1,097 of 1,098 (99.9%) | 1,296 of 1,299 (99.8%) |
 | buffer | 47 of 47 (100%) | 58 of 59 (98.3%) |
-| common | 87 of 176 (49.4%) | 100 of 104 (96.2%) |
+| common | 92 of 181 (50.8%) | 106 of 110 (96.4%) |
 | core | 16 of 16 (100%) | 17 of 17 (100%) |
-| egress | 84 of 84 (100%) | 112 of 112 (100%) |
-| filter | 385 of 399 (96.5%) | 427 of 434 (98.4%) |
-| ingress | 317 of 317 (100%) | 355 of 358 (99.2%) |
-| mem | 227 of 227 (100%) | 281 of 281 (100%) |
+| egress | 97 of 97 (100%) | 127 of 127 (100%) |
+| filter | 421 of 438 (96.1%) | 470 of 481 (97.7%) |
+| ingress | 348 of 348 (100%) | 392 of 395 (99.2%) |
+| mem | 263 of 263 (100%) | 323 of 323 (100%) |
 | pkg | 2 of 2 (100%) | none |
-| regs | 199 of 199 (100%) | 229 of 230 (99.6%) |
-| snoop | 454 of 456 (99.6%) | 527 of 531 (99.2%) |
-| tracker | 2,365 of 2,371 (99.7%) | 2,707 of 2,724 (99.4%) |
-| all design files | 5,955 of 6,075 (98.0%) | 6,807 of 6,847 (99.4%) |
+| regs | 204 of 204 (100%) | 234 of 235 (99.6%) |
+| snoop | 515 of 517 (99.6%) | 600 of 604 (99.3%) |
+| tracker | 2,531 of 2,539 (99.7%) | 2,914 of 2,934 (99.3%) |
+| all design files | 6,506 of 6,631 (98.1%) | 7,473 of 7,520 (99.4%) |
 
 The lines of `rtl/common` that are never counted as run are functions that
 only compute parameters.
