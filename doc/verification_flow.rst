@@ -277,8 +277,12 @@ the peak memory of every build and job. CI therefore passes
 ``TIMEOUT_SCALE=2``, which doubles the wall-clock time-out of every job of
 both pools.
 
-The whole run took 30 minutes on six cores. Before the tests were made
-cheaper it took 181 minutes on two, against the 120 that CI is given.
+The last whole run took 69 minutes on eight cores, with other simulations
+beside it in its last quarter hour (``make test`` 39 minutes and
+``make coverage`` 39 minutes side by side, ``make mutants`` 16 and
+``make formal`` 13). An earlier run of fewer tests took 30 minutes on six
+cores. Before the tests were made cheaper it took 181 minutes on two,
+against the 120 that CI is given.
 ``.ci/run`` reads the core count, and below six cores it leaves out
 ``make coverage`` and ``make mutants``. A two-core CI therefore runs
 ``make lint``, ``make elab``, ``make unit-sv``, every test of ``make test``
