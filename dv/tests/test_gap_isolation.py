@@ -4,11 +4,13 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from env import traffic
+from env import DcohEnv, traffic
+from env.accel_agent import LINE_BYTES, AccelEnv
 from env.bias_watch import wait_answered
 from env.directed_host import filter_tag_word, forget_filter_row, inject_filter_double_bit_error
 from env.uvm_env import DcohBaseTest
 from model import spec
+from test_acceptance import FILTER_TAG_RAM_PATH, inject_filter_tag_error
 
 BUILD = "2h" if os.environ.get("SIM_TOPLEVEL", "").endswith("_2h") else "1h"
 NEVER = 1 << 40
@@ -275,3 +277,250 @@ async def take_filter_errors(env, count):
     for entry in taken:
         if entry.source != spec.SRC_INTERNAL:
             env.error(f"ElogFilterEcc logged from source {entry.source}, expected {spec.SRC_INTERNAL}")
+
+
+# SET INVALIDATION WITH THE SNOOP CAP NEARLY FULL
+SETINV_TIMEOUT = 4_000
+SETINV_LIVE = 4  # one INV_SET per set lock entry
+SETINV_NEARLY_FULL = 2  # INV places that may still be free below the cap
+SETINV_WAITING = 8  # requests past the cap that wait for the silent host
+SETINV_HELD_BASE = 0xA00
+SETINV_SET_BASE = 0xB00
+SETINV_ANSWERED_BASE = 0xB80
+SETINV_ANSWERED_LINES = 8
+SETINV_SETTLE = 200
+# The requests that fill the cap are spaced so that the background drain keeps
+# up with the timeouts of their INV. At once, 60 of them overflow the log.
+SETINV_SPACING = 24
+SETINV_DRAIN_PERIOD = 16
+SETINV_WAIT = 4 * SETINV_TIMEOUT + spec.BOUND_BASE
+
+
+class SilentTarget:
+    """The host that stops answering and the requests that snoop it: host 1
+    and host 0's requests in 2H, host 0 and accelerator writes in 1H."""
+
+    def __init__(self, env):
+        self.env = env
+        self.host = 1 if env.two_hosts else 0
+        self.agent = env.host[self.host]
+        per_host = spec.SNOOPS_PER_HOST_2H if env.two_hosts else spec.SNOOPS_OUTSTANDING
+        self.inv_cap = per_host - SETINV_LIVE
+        self.items = []
+
+    def address(self, host, index):
+        return self.env.host_address(host, index, shared=self.env.two_hosts)
+
+    async def hold(self, host, indices, exclusive):
+        agent = self.env.host[host]
+        send = agent.read_exclusive if exclusive else agent.read_shared
+        reads = [send(self.address(host, index)) for index in indices]
+        if None in reads:
+            self.env.error(f"h{host} could not send every cacheable read")
+            self.env.check()
+        await wait_answered(self.env, reads)
+        await self.env.wait_quiet()
+        return [agent.dpa_line(self.address(host, index)) for index in indices]
+
+    def snoop(self, index, write):
+        env = self.env
+        data = env.rng.getrandbits(spec.LINE_BITS)
+        if env.two_hosts:
+            if write:
+                item = traffic.write(env, 0, index, data, shared=True)
+            else:
+                item = traffic.read(env, 0, index, shared=True)
+            env.send(item)
+        else:
+            line = self.agent.dpa_line(self.address(self.host, index))
+            item = env.accel.write(line * LINE_BYTES, [data])
+        self.items.append(item)
+        return item
+
+    def answered(self, item):
+        return item.response_cycle >= 0 if self.env.two_hosts else item.done
+
+    async def wait(self, limit):
+        for _ in range(limit):
+            if all(self.answered(item) for item in self.items):
+                return
+            await RisingEdge(self.env.dut.clk)
+        for item in [item for item in self.items if not self.answered(item)][:4]:
+            self.env.error(f"{item.describe()} got no answer within {limit} cycles")
+
+
+class CapWatch:
+    """Counts the silent host's outstanding INV and INV_SET at every snoop it
+    takes, and keeps the INV count seen by each INV_SET."""
+
+    def __init__(self, env, agent, inv_cap):
+        self.env = env
+        self.agent = agent
+        self.inv_cap = inv_cap
+        self.most_inv = 0
+        self.most_sets = 0
+        self.arrivals = []  # (INV_SET, INV outstanding when it was taken)
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        seen = len(self.agent.snoops)
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            for snoop in self.agent.snoops[seen:]:
+                self._count(snoop)
+            seen = len(self.agent.snoops)
+
+    def _count(self, snoop):
+        # Snoops taken after this one may already be in the live list.
+        live = [item for item in self.agent.live_snoops(snoop.cycle) if item.cycle <= snoop.cycle]
+        invs = sum(1 for item in live if item.opcode == spec.SNP_INV)
+        sets = len(live) - invs
+        host = self.agent.host
+        if invs > self.inv_cap and self.most_inv <= self.inv_cap:
+            self.env.error(f"h{host} holds {invs} INV at cycle {snoop.cycle}, more than its cap of {self.inv_cap}")
+        if sets > SETINV_LIVE and self.most_sets <= SETINV_LIVE:
+            self.env.error(f"h{host} holds {sets} INV_SET at cycle {snoop.cycle}, at most {SETINV_LIVE} can be live")
+        self.most_inv = max(self.most_inv, invs)
+        self.most_sets = max(self.most_sets, sets)
+        if snoop.opcode == spec.SNP_INV_SET:
+            self.arrivals.append((snoop, invs))
+            self.env.log.info("h%d took INV_SET of set %#x at cycle %d with %d INV and %d INV_SET outstanding",
+                              host, snoop.set_index, snoop.cycle, invs, sets)
+
+
+async def snoops_settle(env, agent, limit):
+    give_up = env.cycle + limit
+    still = 0
+    last = len(agent.snoops)
+    while still < SETINV_SETTLE and env.cycle < give_up:
+        await RisingEdge(env.dut.clk)
+        count = len(agent.snoops)
+        still = still + 1 if count == last else 0
+        last = count
+
+
+async def other_host_snooped(env, indices, lines, deadline):
+    """Host 1 writes and adds to lines that host 0 holds, and host 0 must take
+    and answer the INV of each before the deadline."""
+    answering = env.host[0]
+    mark = len(answering.snoops)
+    requests = []
+    for position, index in enumerate(indices):
+        if position % 2:
+            request = traffic.write(env, 1, index, env.rng.getrandbits(spec.LINE_BITS), shared=True)
+        else:
+            request = traffic.atomic(env, 1, index, spec.AMO_ADD, 1, 0, 1, shared=True)
+        env.send(request)
+        requests.append(request)
+    await wait_answered(env, requests, max(deadline - env.cycle, 1))
+    for request in requests:
+        if not 0 <= request.response_cycle < deadline:
+            env.error(f"{request.describe()} was not answered before h1's first INV could time out "
+                      f"at cycle {deadline}")
+    taken = {snoop.line for snoop in answering.snoops[mark:] if snoop.opcode == spec.SNP_INV}
+    for line in lines:
+        if line not in taken:
+            env.error(f"h0 took no INV of line {line:#x} while h1's snoop cap was full")
+    env.log.info("h0's snoops issued, h1's requests answered at cycles %s, first INV timeout of h1 at %d",
+                 [request.response_cycle for request in requests], deadline)
+    return requests
+
+
+@for_builds("1h", "2h")
+class test_set_invalidation_with_cap_nearly_full(DcohBaseTest):
+    """The silent host (host 1 in 2H, host 0 in 1H) holds every INV the
+    tracker may send it, and more requests for it wait. Uncorrectable errors
+    in a set it holds a line of, and then in three more such sets, must each
+    reach it as INV_SET before any of its INV can time out. It never holds
+    more than its INV cap plus the live INV_SETs, and in 2H snoops to host 0
+    still issue and complete meanwhile."""
+
+    watchdog_cycles = 150_000
+    coherent = True
+    bench_class = AccelEnv if BUILD == "1h" else DcohEnv
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        await env.set_snoop_timeout(SETINV_TIMEOUT)
+        cocotb.start_soon(env.log_drainer(SETINV_DRAIN_PERIOD))
+        if not env.two_hosts:
+            # The accelerator sees no handshake while its writes wait out the
+            # silent host's timeouts, which its own watchdog would take for a hang.
+            env.accel.progress_limit = SETINV_WAIT
+        target = SilentTarget(env)
+        silent = target.agent
+
+        # HOLDINGS
+        held_indices = [SETINV_HELD_BASE + offset for offset in range(target.inv_cap + SETINV_WAITING)]
+        set_indices = [SETINV_SET_BASE + offset for offset in range(SETINV_LIVE)]
+        answered_indices = [SETINV_ANSWERED_BASE + offset for offset in range(SETINV_ANSWERED_LINES)]
+        held_lines = await target.hold(target.host, held_indices, exclusive=True)
+        set_lines = await target.hold(target.host, set_indices, exclusive=False)
+        answered_lines = []
+        if env.two_hosts:
+            answered_lines = await target.hold(0, answered_indices, exclusive=True)
+        error_sets = [line % env.filter_sets for line in set_lines]
+        other_sets = {line % env.filter_sets for line in held_lines + answered_lines}
+        if len(set(error_sets)) != SETINV_LIVE or other_sets & set(error_sets):
+            env.error(f"error sets {error_sets} are not apart from each other and from the held lines")
+            env.check()
+        silent.config.snoop_silent = True
+        watch = CapWatch(env, silent, target.inv_cap)
+
+        # THE CAP FILLS AND MORE WAIT
+        for position, index in enumerate(held_indices):
+            target.snoop(index, write=position % 2 == 1 or not env.two_hosts)
+            await ClockCycles(env.dut.clk, SETINV_SPACING)
+        await snoops_settle(env, silent, SETINV_TIMEOUT // 2)
+        outstanding = [snoop for snoop in silent.live_snoops(env.cycle) if snoop.opcode == spec.SNP_INV]
+        if not outstanding:
+            env.error(f"h{target.host} took no INV")
+            env.check()
+        first_timeout = min(snoop.slot_free for snoop in outstanding)
+        env.log.info("h%d holds %d INV of a cap of %d with %d requests for it sent, first INV timeout at cycle %d",
+                     target.host, len(outstanding), target.inv_cap, len(held_indices), first_timeout)
+        if len(outstanding) < target.inv_cap - SETINV_NEARLY_FULL:
+            env.error(f"h{target.host} holds only {len(outstanding)} INV, so its cap of {target.inv_cap} "
+                      "is not nearly full")
+        if len(outstanding) >= len(held_indices):
+            env.error(f"h{target.host} took all {len(outstanding)} INV at once, so none waited for its cap")
+
+        # ONE ERROR SET, THEN FOUR
+        for first, last in ((0, 1), (1, SETINV_LIVE)):
+            for position in range(first, last):
+                problem = await inject_filter_tag_error(env.dut, FILTER_TAG_RAM_PATH, error_sets[position],
+                                                        env.filter_sets)
+                if problem:
+                    env.error(problem)
+                    env.check()
+                target.snoop(set_indices[position], write=True)
+            while len(watch.arrivals) < last and env.cycle < first_timeout:
+                await RisingEdge(env.dut.clk)
+            if len(watch.arrivals) < last:
+                env.error(f"h{target.host} took {len(watch.arrivals)} INV_SET of {last} before its first INV "
+                          f"could time out at cycle {first_timeout}")
+
+        # SNOOPS TO HOST 0
+        other = []
+        if env.two_hosts:
+            other = await other_host_snooped(env, answered_indices, answered_lines, first_timeout)
+
+        # EVERY REQUEST ANSWERED
+        await target.wait(SETINV_WAIT)
+        await wait_answered(env, other, SETINV_WAIT)
+        for snoop, invs in watch.arrivals:
+            if snoop.set_index not in error_sets:
+                env.error(f"h{target.host} took INV_SET of set {snoop.set_index:#x}, which holds no error")
+            if snoop.cycle >= first_timeout:
+                env.error(f"INV_SET of set {snoop.set_index:#x} reached h{target.host} at cycle {snoop.cycle}, "
+                          f"after its first INV could time out at cycle {first_timeout}")
+            if invs < target.inv_cap - SETINV_NEARLY_FULL:
+                env.error(f"INV_SET of set {snoop.set_index:#x} reached h{target.host} with only {invs} INV "
+                          "outstanding, so the cap was not nearly full")
+        env.log.info("h%d: INV_SET with %s INV outstanding, at most %d INV and %d INV_SET at once",
+                     target.host, [invs for _, invs in watch.arrivals], watch.most_inv, watch.most_sets)
+        await env.wait_quiet()
+        expiry = max(snoop.expires for snoop in silent.snoops if snoop.expires is not None)
+        await ClockCycles(env.dut.clk, max(expiry - env.cycle, 1))
+        await take_filter_errors(env, SETINV_LIVE)
+        await env.finish("set_invalidation_with_cap_nearly_full")
