@@ -97,20 +97,21 @@ class Quarantine:
 
 
 @dataclass
+class Effect:
+    """What the releases applied just before a request brought it."""
+
+    dirty: bool = False
+    poison: bool = False
+
+
+@dataclass
 class LineState:
     owner: int = None  # host that holds the line in E or M
     sharers: set = field(default_factory=set)
     grants: dict = field(default_factory=dict)  # holder -> the request that granted it
     releases: list = field(default_factory=list)  # not yet applied, in arrival order
     waiting: deque = field(default_factory=deque)  # committed, not yet applied
-
-
-@dataclass
-class Effect:
-    """What the releases applied just before a request brought it."""
-
-    dirty: bool = False
-    poison: bool = False
+    brought: Effect = None  # releases the first waiting request has brought so far
 
 
 class DcohModel:
@@ -291,15 +292,20 @@ class DcohModel:
         state = self.lines.get(line)
         while state is not None and state.waiting:
             req = state.waiting[0]
-            effect = self._settle(line, state, skip=req, taker=req)
+            effect = self._settle(line, state, skip=req, taker=req, effect=state.brought)
             targets = self._snoop_targets(req, state)
             for host in sorted(targets):
                 if host < len(self.retired) and self.tags_exhausted(host):
                     self._tagless_timeout(line, state, host, effect)
                     targets.discard(host)
             if targets:
+                # The effect of holders that let go first is kept for the
+                # request, so a timeout of one target is not lost when the
+                # other target answers later.
+                state.brought = effect
                 req.waiting_on = tuple(sorted(targets))
                 return
+            state.brought = None
             state.waiting.popleft()
             req.waiting_on = ()
             self._take_effect(req, state, effect)
@@ -406,9 +412,9 @@ class DcohModel:
             if self._quarantine_covers(entry, host, line):
                 entry.covering = False
 
-    def _settle(self, line, state, skip=None, taker=None):
+    def _settle(self, line, state, skip=None, taker=None, effect=None):
         """Apply every pending release except the one a writeback brings itself."""
-        effect = Effect()
+        effect = Effect() if effect is None else effect
         keep = []
         for release in state.releases:
             if skip is not None and release.request is skip:

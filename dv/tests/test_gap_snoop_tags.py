@@ -339,13 +339,34 @@ def check_tagless_model():
     expect(store.waiting_on == (0,), "host 0 is not snooped after its tag came back")
     expect(len(drive.tagless()) == 2, "a tagless timeout after the late answer")
     expect(not model.problems, f"model problems {model.problems}")
+
+    # Both hosts snooped, host 0 times out without a tag before host 1 answers
+    drive = ModelDriver()
+    model = drive.model
+    line = drive.commit(0, spec.OP_RD_S, 0x20).line
+    drive.commit(1, spec.OP_RD_S, 0x20)
+    for tag in range(spec.SNOOP_TAGS - 1):
+        drive.silent(tag, 0x100 + tag)
+    atomic = drive.commit(1, spec.OP_ATOMIC, 0x20, data=1, amo_op=spec.AMO_ADD, amo_size=1)
+    expect(atomic.waiting_on == (0, 1), "an atomic of a line both hosts share must snoop both")
+    drive.silent(spec.SNOOP_TAGS - 1, 0x100 + spec.SNOOP_TAGS - 1)
+    expect(atomic.waiting_on == (1,), "the atomic still waits for host 0 after its last tag went")
+    model.host_release(1, line, "clean")
+    expect(atomic.expect is not None and atomic.expect.poison,
+           "the atomic lost the poison of host 0's tagless timeout when host 1 answered")
+    required = [entry for entry in model.expected_log
+                if entry.klass == spec.ELOG_MEM_POISON and not entry.optional]
+    expect(not required, "a memory poison entry is required for poison that came from a snoop timeout")
+    expect(not model.problems, f"model problems {model.problems}")
     return problems
 
 
 @for_builds("2h")
 class test_model_tagless_timeouts(ModelOnlyTest):
     """The reference model times out a snoop without a tag once host 0's 256
-    tags are quarantined or retired, and snoops it again after a late answer."""
+    tags are quarantined or retired, and snoops it again after a late answer.
+    An atomic that snoops both hosts keeps the poison of host 0's tagless
+    timeout when host 1 answers after it."""
 
     async def scenario(self, env):
         problems = check_tagless_model()
