@@ -153,6 +153,7 @@ Tests
    "``test_gap_isolation``", "``test_recalls_keep_quota_min``", "2H", "with memory held, host 0 reads new lines of 120 one-way sets that hold its dirty lines, so each read needs a recall. Host 1 still gets its ``QUOTA_MIN_1`` of 32 entries"
    "", "``test_silent_host_leaves_other_snoops``", "2H", "host 1 never answers, has a set invalidation and every ``INV`` the tracker may send it out and more requests for it waiting, some of them snooping both hosts. Snoops to host 0 alone issue and complete before any of host 1's can time out. Host 1's requests get their entries through ``QUOTA_MIN_1``, and host 0's requests are sized from the entries left to lane 0, so the case holds at 64 trackers"
    "", "``test_set_invalidation_with_cap_nearly_full``", "1H, 2H", "the silent host (host 1 in 2H, host 0 in 1H) holds every ``INV`` the tracker may send it (28 in 2H, 60 in 1H) and eight more requests for it wait. Uncorrectable errors in a set that it holds a line of, and then in three more such sets, each reach it as ``INV_SET`` before any of its ``INV`` can time out, and it never holds more than its ``INV`` limit and four ``INV_SET``. In 2H, host 1's writes and atomics to lines of host 0 snoop host 0 and are answered meanwhile. The log gives the count of outstanding ``INV`` at each ``INV_SET``"
+   "", "``test_engine_queue_beyond_four``", "2H", "with ``SNOOP_TIMEOUT`` 60, ``QUARANTINE`` 1 and ``CONTAIN_MASK`` 0, host 1 answers no snoop and loses 254 tags to timeouts. With ``SNOOP_TIMEOUT`` raised to 3,000, two writes of host 0 take host 1's last two tags, and eight writes that snoop host 1 and eight atomics that snoop both hosts then wait in the engine, more than four in each of the two queues (checked on the queue counts). Host 1's writes and atomics to lines that host 0 holds exclusive snoop host 0 and are answered before the first held snoop can time out. The 16 waiting requests time out without a tag and every request is answered within the response bound"
    "``test_gap_lane_rate``", "``test_lane1_rate_during_bias_walks``", "1H, 2H", "host 0 flips three pages back and forth with 48 reads parked behind each flip. Host 1's read and write mix keeps 0.9 messages per cycle over 8,192 cycles (2H), and accelerator reads and writes keep 0.9 line requests per cycle over 2,048 cycles (1H)"
    "``test_gap_set_invalidation``", "``test_silent_set_invalidations_within_bound``", "2H", "uncorrectable errors in six filter sets while host 1 never answers. Every read that met an error set is answered within the response bound"
    "", "``test_eight_silent_set_invalidations_within_bound``", "2H", "the same with eight sets, four locked at once and four waiting for a lock entry, the most for which the specification keeps the response bound"

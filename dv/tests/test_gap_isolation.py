@@ -7,10 +7,22 @@ from cocotb.triggers import ClockCycles, RisingEdge
 from env import DcohEnv, traffic
 from env.accel_agent import LINE_BYTES, AccelEnv
 from env.bias_watch import wait_answered
-from env.directed_host import filter_tag_word, forget_filter_row, inject_filter_double_bit_error
+from env.directed_host import filter_tag_word, find_handle, forget_filter_row, inject_filter_double_bit_error
+from env.signals import value_of
 from env.uvm_env import DcohBaseTest
 from model import spec
 from test_acceptance import FILTER_TAG_RAM_PATH, inject_filter_tag_error
+from test_gap_snoop_tags import (
+    DRAIN_PERIOD,
+    QUARANTINE,
+    SNOOP_TIMEOUT,
+    WRITE_SPACING,
+    expect_written_or_poisoned,
+    line_data,
+    settle,
+    take_lines,
+    timeout_entries,
+)
 
 BUILD = "2h" if os.environ.get("SIM_TOPLEVEL", "").endswith("_2h") else "1h"
 NEVER = 1 << 40
@@ -38,6 +50,24 @@ CAP_ANSWERED_SHARE = 16  # TRACKERS / 16 lines for host 1's requests
 CAP_BOTH_SHARE = 8  # an eighth of lane 0's entries for lines held by both hosts
 TIMEOUT_SLACK = 128
 WRITEBACK_RESERVE_SHARE = 8  # TRACKERS / 8 entries per host
+
+# Silent host out of tags, with requests waiting in the engine
+QUEUE_FREE_TAGS = 2  # tags host 1 keeps, which its held snoops then take
+QUEUE_LOST_LINES = spec.SNOOP_TAGS - QUEUE_FREE_TAGS
+QUEUE_ONE_LINES = 8
+QUEUE_BOTH_LINES = 8
+QUEUE_ANSWERED_LINES = 8
+QUEUE_LOST_BASE = 0x3000
+QUEUE_HELD_BASE = 0x3200
+QUEUE_ONE_BASE = 0x3300
+QUEUE_BOTH_BASE = 0x3400
+QUEUE_ANSWERED_BASE = 0x3500
+QUEUE_WAITING_BEYOND = 4
+QUEUE_SNOOP_LIMIT = 2_000
+QUEUE_COUNTS = {
+    "host 1": "u_core.u_snoop.u_requests.g_set[1].u_queue.count",
+    "both hosts": "u_core.u_snoop.u_requests.g_set[2].u_queue.count",
+}
 
 
 def for_builds(*builds):
@@ -264,6 +294,189 @@ class test_silent_host_leaves_other_snoops(DcohBaseTest):
         await ClockCycles(env.dut.clk, 2 * CAP_TIMEOUT)
         await take_filter_errors(env, CAP_SET_INVALIDATIONS)
         await env.finish("silent_host_leaves_other_snoops")
+
+
+# SILENT HOST OUT OF TAGS, REQUESTS WAITING IN THE ENGINE
+class QueueWatch:
+    """Largest count seen in each of the engine's request queues for host 1
+    and for both hosts, sampled every cycle."""
+
+    def __init__(self, env):
+        self.env = env
+        self.handles = {}
+        self.most = {}
+        self.first_beyond = {}
+        for name, path in QUEUE_COUNTS.items():
+            try:
+                self.handles[name] = find_handle(env.dut, path)
+            except (AttributeError, IndexError, TypeError) as problem:
+                env.error(f"no count of the engine's queue for {name} at {path} ({problem})")
+            self.most[name] = 0
+        env.check()
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            for name, handle in self.handles.items():
+                count = value_of(handle) or 0
+                if count > self.most[name]:
+                    self.most[name] = count
+                    if count > QUEUE_WAITING_BEYOND and name not in self.first_beyond:
+                        self.first_beyond[name] = self.env.cycle
+
+    def counts(self):
+        return tuple(value_of(handle) or 0 for handle in self.handles.values())
+
+
+@for_builds("2h")
+class test_engine_queue_beyond_four(DcohBaseTest):
+    """Host 1 never answers and loses all but two snoop tags to timeouts, with
+    SNOOP_TIMEOUT 60, QUARANTINE 1 and CONTAIN_MASK 0. SNOOP_TIMEOUT is then
+    raised, and two writes of host 0 give host 1 snoops that take its last
+    tags and stay unanswered. Further writes snoop host 1 alone and atomics
+    snoop both hosts, so more than four requests of each set of targets wait
+    in the engine. Host 1's writes and atomics to lines that host 0 holds
+    exclusive must still snoop host 0 and be answered before the first of
+    host 1's snoops can time out, and every request is answered within the
+    response bound."""
+
+    watchdog_cycles = 150_000
+    coherent = True
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        await env.set_snoop_timeout(SNOOP_TIMEOUT)
+        await env.registers.write(spec.REG_QUARANTINE, QUARANTINE)
+        env.model.quarantine_limit = QUARANTINE
+        await env.registers.write(spec.REG_CONTAIN_MASK, 0)
+        env.model.contain_mask = 0
+        cocotb.start_soon(env.log_drainer(DRAIN_PERIOD))
+        answering, silent = env.host
+        watch = QueueWatch(env)
+
+        # HOLDINGS
+        lost_indices = [QUEUE_LOST_BASE + offset for offset in range(QUEUE_LOST_LINES)]
+        held_indices = [QUEUE_HELD_BASE + offset for offset in range(QUEUE_FREE_TAGS)]
+        one_indices = [QUEUE_ONE_BASE + offset for offset in range(QUEUE_ONE_LINES)]
+        both_indices = [QUEUE_BOTH_BASE + offset for offset in range(QUEUE_BOTH_LINES)]
+        answered_indices = [QUEUE_ANSWERED_BASE + offset for offset in range(QUEUE_ANSWERED_LINES)]
+        lost_lines = await take_lines(env, 1, lost_indices)
+        held_lines = await take_lines(env, 1, held_indices)
+        one_lines = await take_lines(env, 1, one_indices)
+        await take_lines(env, 1, both_indices)
+        await take_lines(env, 0, both_indices)
+        answered_lines = await take_lines(env, 0, answered_indices, exclusive=True)
+        await env.wait_quiet()
+        silent.config.snoop_silent = True
+        log_mark = len(env.scoreboard.seen_log)
+        tagless_mark = env.model.tagless_timeouts
+
+        # HOST 1 LOSES ALL BUT TWO TAGS
+        mark = len(silent.snoops)
+        writes = []
+        for index, line in zip(lost_indices, lost_lines):
+            request = traffic.write(env, 0, index, line_data(line), shared=True)
+            env.send(request)
+            writes.append(request)
+            await ClockCycles(env.dut.clk, WRITE_SPACING)
+        await wait_answered(env, writes)
+        await settle(env)
+        lost = silent.snoops[mark:]
+        lost_tags = {snoop.tag for snoop in lost}
+        if len(lost) != QUEUE_LOST_LINES or len(lost_tags) != QUEUE_LOST_LINES:
+            env.error(f"h1 took {len(lost)} INV with {len(lost_tags)} tags for {QUEUE_LOST_LINES} writes, "
+                      "expected one INV with a tag of its own for each")
+        env.check()
+
+        # SNOOPS THAT HOLD THE LAST TAGS
+        await env.set_snoop_timeout(CAP_TIMEOUT)
+        cocotb.start_soon(watch.run())
+        mark = len(silent.snoops)
+        waiters = []
+        for index, line in zip(held_indices, held_lines):
+            request = traffic.write(env, 0, index, line_data(line), shared=True)
+            env.send(request)
+            waiters.append(request)
+        for _ in range(QUEUE_SNOOP_LIMIT):
+            if len(silent.snoops) - mark >= QUEUE_FREE_TAGS:
+                break
+            await RisingEdge(env.dut.clk)
+        held = silent.snoops[mark:]
+        if len(held) != QUEUE_FREE_TAGS:
+            env.error(f"h1 took {len(held)} INV for the writes that should hold its last "
+                      f"{QUEUE_FREE_TAGS} tags")
+            env.check()
+        reused = [snoop.tag for snoop in held if snoop.tag in lost_tags]
+        if reused:
+            env.error(f"h1 took INV with tags {reused}, which it had lost to timeouts")
+        first_timeout = min(snoop.slot_free for snoop in held)
+
+        # REQUESTS WAITING FOR HOST 1
+        for index, line in zip(one_indices, one_lines):
+            request = traffic.write(env, 0, index, line_data(line), shared=True)
+            env.send(request)
+            waiters.append(request)
+        for index in both_indices:
+            request = traffic.atomic(env, 0, index, spec.AMO_ADD, 1, 0, 1, shared=True)
+            env.send(request)
+            waiters.append(request)
+        give_up = env.cycle + CAP_TIMEOUT // 2
+        still = 0
+        last = watch.counts()
+        while still < CAP_SETTLE and env.cycle < give_up:
+            await RisingEdge(env.dut.clk)
+            counts = watch.counts()
+            still = still + 1 if counts == last else 0
+            last = counts
+        env.log.info("engine queues for %s hold %s, at most %s, first beyond %d at cycles %s",
+                     " and ".join(QUEUE_COUNTS), last, watch.most, QUEUE_WAITING_BEYOND, watch.first_beyond)
+        for name, most in watch.most.items():
+            if most <= QUEUE_WAITING_BEYOND:
+                env.error(f"the engine's queue for {name} held at most {most} requests, "
+                          f"so no more than {QUEUE_WAITING_BEYOND} waited there")
+        if len(silent.snoops) != mark + QUEUE_FREE_TAGS:
+            env.error(f"h1 took {len(silent.snoops) - mark} BISnp while it had no free tag, "
+                      f"expected the {QUEUE_FREE_TAGS} that hold its last tags")
+
+        # SNOOPS TO HOST 0 ALONE
+        mark = len(answering.snoops)
+        requests = []
+        for position, index in enumerate(answered_indices):
+            if position % 2:
+                request = traffic.write(env, 1, index, env.rng.getrandbits(spec.LINE_BITS), shared=True)
+            else:
+                request = traffic.atomic(env, 1, index, spec.AMO_ADD, 1, 0, 1, shared=True)
+            env.send(request)
+            requests.append(request)
+        await wait_answered(env, requests, max(first_timeout - env.cycle, 1))
+        for request in requests:
+            if not 0 <= request.response_cycle < first_timeout:
+                env.error(f"{request.describe()} was not answered before h1's first held snoop could "
+                          f"time out at cycle {first_timeout}")
+        taken = {snoop.line for snoop in answering.snoops[mark:]}
+        for line in answered_lines:
+            if line not in taken:
+                env.error(f"h0 took no INV of line {line:#x} before h1's first held snoop could time out")
+        env.log.info("h0's requests answered at %s, h1's first held snoop could time out at %d",
+                     [request.response_cycle for request in requests], first_timeout)
+
+        # EVERYTHING ANSWERED
+        await wait_answered(env, waiters, 4 * CAP_TIMEOUT + spec.BOUND_BASE)
+        await settle(env)
+        await env.drain_log()
+        timeouts = timeout_entries(env, log_mark, host=1)
+        tagless = env.model.tagless_timeouts - tagless_mark
+        expected_tagless = QUEUE_ONE_LINES + QUEUE_BOTH_LINES
+        env.log.info("h1: %d ElogSnoopTimeout logged, %d of them without a tag", len(timeouts), tagless)
+        if tagless != expected_tagless:
+            env.error(f"{tagless} tagless timeouts in the model, expected {expected_tagless} for the "
+                      "requests that waited in the engine")
+        if len(timeouts) != spec.SNOOP_TAGS + expected_tagless:
+            env.error(f"{len(timeouts)} ElogSnoopTimeout entries for h1, "
+                      f"expected {spec.SNOOP_TAGS + expected_tagless}")
+        for line in lost_lines + held_lines + one_lines:
+            expect_written_or_poisoned(env, line, line_data(line), "host 0's write")
+        await env.finish("engine_queue_beyond_four")
 
 
 async def take_filter_errors(env, count):
