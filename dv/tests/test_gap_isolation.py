@@ -117,12 +117,19 @@ def release_memory(env, began):
 # RECALLS AND QUOTA_MIN
 @for_builds("2h")
 class test_recalls_keep_quota_min(DcohBaseTest):
-    """Host 0 holds modified lines in one-way sets and reads new lines of the
-    same sets, so every read needs a recall whose write memory holds back.
-    Host 1, at QUOTA_MIN_1, must still get its minimum entries."""
+    """Host 0 holds modified lines in one-way sets, fills lane 0 with plain
+    reads and then reads new lines of the same sets, so that it runs out of
+    entries while every new read still needs a recall whose write memory holds
+    back. Host 1, at QUOTA_MIN_1, must still get its minimum entries."""
 
     watchdog_cycles = 120_000
     coherent = True
+    # Plain reads of host 0, in sets of their own, take lane 0 to within one
+    # internal pool of the entries kept for host 1. Lane 0 then stops a few
+    # cycles into the new lines, ahead of most of their recalls.
+    filler_base = RECALL_BASE + RECALL_LINES
+    int_reserve = 8  # reset value of INT_RESERVE
+    internal_share = 16  # TRACKERS / 16 internal entries at once
 
     async def scenario(self, env):
         env.require_commit_monitor()
@@ -140,11 +147,23 @@ class test_recalls_keep_quota_min(DcohBaseTest):
             if not holder.modify(line):
                 env.error(f"h0 could not write line {line:#x} after its RD_E")
 
-        # NEW LINES OF THE SAME SETS, WITH MEMORY HELD
+        # PLAIN READS, THEN NEW LINES OF THE SAME SETS, WITH MEMORY HELD
         began = hold_memory(env)
+        writeback_reserves = 2 * (env.trackers // WRITEBACK_RESERVE_SHARE)
+        filler_reads = (env.trackers - writeback_reserves - self.int_reserve - QUOTA_MIN_ENTRIES -
+                        env.trackers // self.internal_share)
+        fillers = []
+        for index in range(filler_reads):
+            request = traffic.read(env, 0, self.filler_base + index)
+            env.send(request)
+            fillers.append(request)
+        await allocation_settles(env, [fillers], "host 0's plain reads")
         mark = len(holder.snoops)
         newcomers = [holder.read_exclusive(env.host_address(0, index + env.filter_sets)) for index in victims]
         (count,) = await allocation_settles(env, [newcomers], "host 0's reads")
+        if count == len(newcomers):
+            env.error(f"all {count} of host 0's reads allocated, so lane 0 never reached the entries kept "
+                      "for host 1")
         victim_lines = {holder.dpa_line(env.host_address(0, index)) for index in victims}
         recalls = sum(1 for snoop in holder.snoops[mark:] if snoop.line in victim_lines)
         env.log.info("host 0: %d reads allocated, %d recall snoops taken", count, recalls)
