@@ -287,15 +287,18 @@ module ak_tracker_alloc
   // Internal entries take lane 1's offer in a cycle in which lane 1 offers
   // nothing. Waiter verdicts are held off for a cycle after each lane 1
   // allocation. Either one that has waited SlotShare cycles gets the next
-  // slot, with lane 1's readies low.
+  // slot, with lane 1's readies low. A cycle kept for a verdict counts toward
+  // an internal entry's wait, because a walk can release a waiter every other
+  // cycle and would otherwise restart the wait without end.
   logic                  internal_due_q;
   logic [ShareWidth-1:0] internal_wait_q;
   logic                  lane_fired_q;
   logic [ShareWidth-1:0] walk_wait_q;
+  logic                  internal_wants;
   logic                  internal_ready;
 
-  assign internal_ready = init_done_q && recall_valid && internal_room_q &&
-      offer_valid[NumLanes-1] && !slot_hold;
+  assign internal_wants = init_done_q && recall_valid && internal_room_q && offer_valid[NumLanes-1];
+  assign internal_ready = internal_wants && !slot_hold;
   assign recall_take = internal_ready && !lane_valid[NumLanes-1];
   assign verdict_hold = lane_fired_q && walk_wait_q != ShareWidth'(SlotShare - 1);
 
@@ -307,7 +310,7 @@ module ak_tracker_alloc
       walk_wait_q     <= '0;
     end else begin
       lane_fired_q <= alloc_fire[NumLanes-1] && !recall_take;
-      if (internal_ready && !recall_take) begin
+      if (internal_wants && !recall_take) begin
         if (!internal_due_q) begin
           internal_wait_q <= internal_wait_q + 1'b1;
         end
