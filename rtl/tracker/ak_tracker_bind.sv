@@ -140,6 +140,22 @@ bind ak_tracker ak_tracker_chk #(
     .idle                (idle)
 );
 
+// Lane 1's allocation slot, shared with internal entries and waiter verdicts.
+bind ak_tracker ak_tracker_slot_chk u_slot_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .lane_ready          (u_intake.lane_ready[NumLanes-1]),
+    .lane_ready_writeback(u_intake.lane_ready_writeback[NumLanes-1]),
+    .lane_fire           (alloc_fire[NumLanes-1]),
+    .offer_valid         (u_intake.offer_valid[NumLanes-1]),
+    .internal_valid      (u_intake.internal_valid),
+    .internal_room       (u_intake.u_alloc.internal_room_q),
+    .internal_take       (internal_take),
+    .internal_due        (u_intake.u_alloc.internal_due_q),
+    .slot_hold           (u_intake.slot_hold),
+    .walk_hold           (u_intake.u_bias.walk_hold)
+);
+
 // Reads of entry fields by entry number, against the allocations that have
 // not written them yet.
 bind ak_tracker ak_tracker_fields_chk #(
