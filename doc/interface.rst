@@ -1236,9 +1236,20 @@ without delay and holding ready high, and over 8,192 cycles of steady state.
    "same-line atomics", "``ATOMIC`` to one line", "0.49 atomics per cycle"
    "atomic on a held line", "host answers snoops after 200 cycles", "240 cycles from acceptance to response"
    "bad input (1% of messages, ten silent snoops)", "random traffic", "no mismatch, every bad message logged, all entries drain"
+   "lane 1 under flips", "host 0 flips three pages back and forth with 48 reads parked behind each flip, beside the read and write mix of host 1 (2H) or accelerator reads and writes (1H)", "0.9 messages per cycle on host 1's port, 0.9 line requests per cycle on the accelerator port"
 
 The atomic limits are the targets of one and one half per cycle, less 2% for
 the edges of the window.
+
+Under flips a 2H host must keep 0.9 messages per cycle and the accelerator
+one line request per cycle. Lane 1 shares its allocation slot with internal
+entries and waiter verdicts (see Ordering), and that sets the floor. From a
+lane 1 that offers a request in every cycle, internal entries take at most
+one cycle in 32 and every released waiter takes one cycle. Because a verdict
+may follow the cycle that the previous verdict took, a walk can release a
+waiter every other cycle. Lane 1 then keeps half of its slots while a list is
+walked and 31 in 32 at other times. The accelerator therefore cannot keep one
+line a cycle while host 0 flips pages, and the 1H test checks 0.9.
 
 Response bound
 ~~~~~~~~~~~~~~
