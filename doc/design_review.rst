@@ -304,7 +304,9 @@ the built design by tests and probes.
      - Medium
      - Recalls, flip invalidations and flip probes come from a pool of
        TRACKERS/16 entries outside every lane's minimum.
-     - ``test_gap_isolation.test_recalls_keep_quota_min`` (2H).
+     - ``test_gap_isolation.test_recalls_keep_quota_min`` (2H), which fails
+       when the internal entries' room leaves out the lanes' minimums, and
+       the tracker checker's ``internal_beside_minimums``.
    * - G5
      - Every bias waiter resolve, probe and recall took lane 1's allocation
        slot, so host 0's flips held host 1 or the accelerator near 0.71 a
@@ -312,26 +314,39 @@ the built design by tests and probes.
      - Medium
      - Internal entries take the slot only in a cycle without a lane 1
        request, and a waiter verdict only after an idle lane 1 cycle, each
-       at the latest after 31 cycles of waiting.
-     - ``test_gap_lane_rate.test_lane1_rate_during_bias_walks`` (both builds).
+       at the latest after 31 cycles of waiting. Cycles kept for a verdict
+       count toward an internal entry's wait, which a walk could otherwise
+       restart without end.
+     - ``test_gap_lane_rate.test_lane1_rate_during_bias_walks`` (both
+       builds), which gives 0.71 when internal entries and verdicts take the
+       slot whenever they want it, and the lane 1 slot checker's
+       ``internal_forced_after_wait``, ``internal_forced_closes_lane``,
+       ``internal_wait_bounded``, ``internal_share``, ``verdict_share`` and
+       ``walk_hold_bounded`` in every top-level and tracker bench run.
    * - G6
      - More than four waiting snoop requests for one set of targets refuse
        the engine's request port, so a silent host 1 holds up host 0's
        snoops.
      - High
      - Each engine request queue holds a host's whole snoop cap.
-     - ``test_gap_isolation.test_silent_host_leaves_other_snoops`` (2H),
-       which also passed before the fix, because the top-level test could
-       not hold more than four requests for one set of targets waiting. The
-       case itself is not reached by any test.
+     - ``test_gap_isolation.test_engine_queue_beyond_four`` (2H), in which
+       host 1 has no free tag and eight requests of each of its sets of
+       targets wait in the engine while host 0's snoops issue. With queues of
+       four it fails. ``test_gap_isolation.test_silent_host_leaves_other_snoops``
+       (2H) covers the same case while the requests wait in the tracker.
    * - G7
      - The tracker's mirror of the per-host snoop cap leaves out the
        engine's ``INV_SET`` slots, so a snoop can wait behind a set
        invalidation.
      - Medium
-     - The tracker keeps one slot per host for ``INV_SET``.
-     - Tracker checker assertion ``snoop_slot_left_for_setinv`` in every
-       top-level and tracker bench run.
+     - The tracker keeps four slots of each host's share for ``INV_SET``,
+       one for each set invalidation that can be live, so a host holds at
+       most 28 ``INV`` in 2H and 60 in 1H.
+     - ``test_gap_isolation.test_set_invalidation_with_cap_nearly_full``
+       (both builds), which fails when the tracker keeps all of a host's
+       slots for ``INV``, and the tracker checker assertion
+       ``snoop_slot_left_for_setinv`` in every top-level and tracker bench
+       run.
    * - G8
      - A ``QUARANTINE`` value above the quarantine table's depth releases the
        oldest quarantined tag early, and its late response is logged as an

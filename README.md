@@ -93,7 +93,7 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | Accelerator reads and writes, 1H | one line a cycle | 1.000 line requests a cycle | `make test` (`test_accel_port`) |
 | Accelerator atomics, 1H | one line a cycle (test limit 0.98) | 1.000 line requests a cycle | `make test` (`test_accel_port`) |
 | 2H private window beside a host that ignores its snoops | 0.9 per port | 0.988 and 0.983 | `make test` (`test_isolation`) |
-| Lane 1 while host 0 flips pages with parked reads | 0.9 per cycle (2H), one line a cycle (1H, test limit 0.9) | 0.938 (2H), 0.972 (1H) | `make test` (`test_gap_lane_rate`) |
+| Lane 1 while host 0 flips pages with parked reads | 0.9 per cycle (2H), one line a cycle (1H, test limit 0.9) | 0.941 (2H), 0.949 (1H) | `make test` (`test_gap_lane_rate`) |
 | 20,000-atomic mix over 64 lines | matches the model | matches | `make test` (`test_atomics`) |
 | Filter capacity, 64 sets, footprint 4,096 lines | final memory matches the model | matches | `make test` (`test_capacity`) |
 | Bad input, 1% mixed into coherent traffic, ten silent snoops, an uncorrectable filter error | no mismatch, every bad message logged, all entries drain | passes in both builds | `make test` (`test_acceptance`) |
@@ -219,17 +219,22 @@ only compute parameters.
   before they drove reset and the clock low from time zero. They were not
   run under Verilator with seeds other than 1.
 - The tests that flip bits of a filter word (the directed benches'
-  `inject_filter_error`, `test_gap_set_invalidation`, `test_gap_isolation`,
+  `inject_filter_error`, `test_gap_set_invalidation`,
+  `test_gap_isolation.test_silent_host_leaves_other_snoops`,
   `test_gap_coherence` and `test_review`) do not wait until no pass holds the
-  set, as `test_acceptance` now does, so a pass in flight can write the word
+  set, as `test_acceptance` and
+  `test_gap_isolation.test_set_invalidation_with_cap_nearly_full` do, so a
+  pass in flight can write the word
   back clean. They pass because their timing is fixed and quiet.
 - Up to four set invalidations run side by side, one for each set lock
   entry, and the response bound holds while at most eight sets with
   uncorrectable errors wait at once. Past eight, a request can wait one more
   snoop timeout for every four further sets. This is reasoned and tested up
   to eight sets only. Each host keeps four snoop places for `INV_SET`, so a
-  host holds at most 28 `INV` in the 2H build and 60 in the 1H build. The
-  protocol models still have one set invalidation at a time.
+  host holds at most 28 `INV` in the 2H build and 60 in the 1H build. A
+  top-level test holds a silent host at that limit while four `INV_SET` are
+  sent to it. The protocol models still have one set invalidation at a
+  time.
 - The bias model allows a flip to device once the atomics that the bias unit
   may have counted within one window reach the threshold, because it cannot
   see when a flip starts. The exact threshold, window and detector capacity
@@ -256,14 +261,17 @@ only compute parameters.
   that late answer is discarded. The models allow one `INV_SET` timeout per
   run and no second uncorrectable error in the set, so the case of the
   bullet above is outside their bounds.
+- Lane 1 does not keep one line a cycle while host 0 flips pages with
+  parked reads, because internal entries and released waiters share its
+  allocation slot, and a waiter walk can take every other slot. The
+  accelerator keeps 0.949 line requests per cycle (1H) and host 1's mix
+  0.941 messages per cycle (2H) in `make test` (`test_gap_lane_rate`),
+  against a test limit of 0.9.
 - The top level reaches a second-place merge in the cycle of a pass that
   does not snoop its writer only with a stale writeback. A writeback that
   passes its check comes from the exclusive holder, whom the pass snoops,
   or has a live `INV` of the line, which only the target's own pass sends,
   or a live `INV_SET`, under which every pass of the set is refused.
-- No top-level test holds more than four snoop requests for one set of
-  targets waiting, so the case that the engine's larger request queues fix is
-  reached by no test.
 - A table read still outstanding when `BIAS_BASE` or `BIAS_SIZE` is written
   fills the bias cache from the old table, and a fill buffer holding data
   answers lookups of its line until it is freed. The specification therefore
