@@ -677,6 +677,57 @@ poll by 152.8 ps, the tracker's entry heads and tails from the wake-up registers
 and the accelerator's landing slot from the engine's resolve stage by 57.0 ps. The synthesis log
 counts 479 (2H) and 8,181 (1H) register bits that are constant, against 230 and 8,437 before.
 
+Lane 1 slot wait
+~~~~~~~~~~~~~~~~
+
+A cycle that lane 1's slot keeps for a waiter verdict now counts toward an internal entry's wait
+for the slot (``ak_tracker_alloc``), because a walk that releases a waiter every other cycle could
+otherwise restart that wait without end. We synthesized the tracker on its own as under Tracker
+on its own, before and after that change. The before run repeated the figures of the run after
+the reset exactly.
+
+=====================  ========  ========
+Tracker                Before    After
+=====================  ========  ========
+Cells                  726,258   726,834
+Area (um2)             93,865    93,944
+Worst slack (ps)       -387.3    -515.9
+Total negative (ps)    -504,274  -851,055
+Failing endpoints      3,206     3,014
+Failing groups         39        39
+Reset slack (ps)       -234.3    -65.2
+=====================  ========  ========
+
+The change adds one gate of logic, and none of the failing paths passes through it. The worst
+paths now run from the filter's result valid into the entries' link and bias flags
+(``u_entries.next_valid``, ``u_intake.u_bias.device_q``). The same logic written another way gave
+the same netlist and figures, so the move is synthesis spending its effort elsewhere once the
+function changed, not the wording of the RTL.
+
+``make synth`` of the whole design after the change (``SYNTH_THREADS=4``, tests running beside
+it):
+
+=====================  ============  ============
+Figure                 2H            1H
+=====================  ============  ============
+Cells                  1,311,429     1,312,795
+Registers              191,323       210,244
+Area (um2)             308,203       311,401
+Worst slack (ps)       -145.4        -154.7
+Total negative (ps)    -24,062       -2,096
+Failing groups         28            8
+Estimated slack (ps)   +43           +19
+Run time (CPU, s)      1,194.6       1,166.8
+=====================  ============  ============
+
+In 2H the worst group is the tracker's resource queue heads from the engine's resolve stage
+(-145.4 ps, 16 endpoints), then the bias unit's fill and lock registers from the bias cache's
+staged set (-104.2 ps at worst), host 1's ingress routing from the tracker's route queue count
+(-47.4 ps), and the tracker's read hold, link and head flags from the filter's write stage
+(-47.4 ps at worst). In 1H the accelerator's read line count from its address port fails by
+154.7 ps, and the tracker's CAM and internal request registers and the bias unit's staged page
+from the accelerator's fill queue count by up to 60.6 ps.
+
 Repeatable figures
 ------------------
 

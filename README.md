@@ -108,7 +108,7 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | Egress sends each message once and makes progress within 4 cycles | proved | bounded to depth 12, no failure | `make formal` |
 | Filter keeps at most one exclusive holder per line | proved | complete for one pass | `make formal` |
 | Memory write side's AW-ahead count stays within 10 (mutant m05) | proved | unbounded, proved by k-induction (the count never passes 8) | `make formal` |
-| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -163.2 ps (1H) and -208.5 ps (2H); see Known issues | `make synth` |
+| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -154.7 ps (1H) and -145.4 ps (2H); see Known issues | `make synth` |
 
 Rates are measured over 8,192 cycles with seed 1 (the accelerator's over
 2,048). `make synth` and `make model` run outside CI. The
@@ -190,23 +190,25 @@ only compute parameters.
 ## Known issues
 
 - Neither build meets 400 MHz at the slow corner before placement
-  (`make synth`). The last runs gave -208.5 ps worst and -10.2 ns total
-  negative slack in 11 endpoint groups (2H), and -163.2 ps and -51.7 ns in
-  19 groups (1H). Groups whose RTL did not change moved by more than 100 ps
+  (`make synth`). The last runs gave -145.4 ps worst and -24.1 ns total
+  negative slack in 28 endpoint groups (2H), and -154.7 ps and -2.1 ns in 8
+  groups (1H). Groups whose RTL did not change moved by more than 100 ps
   between runs, mostly through the buffering of nets that reach every entry.
-  The groups that remain are the bias unit's fill, lock and offer registers
-  from the bias cache's staged set and the table base, the engine's staged
-  host line and the filter's lock poll from the lock state, the tracker's
-  writeback room and credit flags and, in 1H, its entry heads and tails from
-  the wake-up registers, and the accelerator's landing slot.
-  `doc/implementation.rst` lists the groups of the runs.
-- The tracker synthesized on its own gave -387.3 ps worst slack after the
-  reset of control registers, against -263.8 ps before it, all on paths
-  from its input ports (`doc/implementation.rst`, Reset of control
-  registers). The best of two tries, -347.7 ps, left the entries' request
-  fields without reset and was not kept. Earlier runs of nearly the same
-  RTL spread as widely. In the whole design the tracker's
-  groups fail by 62.1 ps at worst (2H) and 99.7 ps (1H).
+  The groups that remain are the tracker's resource queue heads from the
+  engine's resolve stage, the bias unit's fill and lock registers from the
+  bias cache's staged set, host 1's ingress routing, the tracker's link and
+  read hold flags from the filter's write stage and, in 1H, the
+  accelerator's read line count and the registers fed by its fill queue
+  count. `doc/implementation.rst` lists the groups of the runs.
+- The tracker synthesized on its own misses the figures it had before the
+  last changes: -263.8 ps worst slack before the reset of control
+  registers, -387.3 ps after it (the best of two tries there, -347.7 ps,
+  left the entries' request fields without reset and was not kept), and
+  -515.9 ps after lane 1's slot wait was bounded, in two runs that gave the
+  same netlist. Every failing path starts at an input port of the unit
+  (`doc/implementation.rst`, Reset of control registers and Lane 1 slot
+  wait). In the whole design the tracker's groups fail by 145.4 ps at worst
+  (2H) and 60.6 ps (1H).
 - Found by probes, not yet fixed and with no test in the suite: with
   `INT_RESERVE` at 0, a flip that must invalidate a held line can wait
   forever behind lock waiters that hold every tracker entry. Event 2 also
