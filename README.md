@@ -157,7 +157,13 @@ beside its job in `dv/tests/tests.toml`:
 - the full-size unit jobs `test_tracker[tracker-256]` and
   `test_filter[filter-4096]`, whose lines and branches are those of their
   reduced jobs, and `test_isolation[2h-trackers64]`, which at 512 sets would
-  repeat the `test_isolation[2h]` job.
+  repeat the `test_isolation[2h]` job;
+- `test_gap_isolation.test_set_invalidation_with_cap_nearly_full` (both
+  builds), which holds the silent host's whole `INV` cap (28 in 2H, 60 in
+  1H) beside the other lane's requests, more entries than 64 trackers leave
+  to the lanes. At that size, with `QUOTA_MIN` at its reset value of 0, the
+  2H run left host 1's requests without an entry until host 1's snoops
+  timed out.
 
 The run fails below 90% of lines or branches, on a covergroup bin of the test
 plan that was not hit, or on a bin of the testbench's sampled cover points
