@@ -277,10 +277,9 @@ the peak memory of every build and job. CI therefore passes
 ``TIMEOUT_SCALE=2``, which doubles the wall-clock time-out of every job of
 both pools.
 
-The last whole run took 69 minutes on eight cores, with other simulations
-beside it in its last quarter hour (``make test`` 39 minutes and
-``make coverage`` 39 minutes side by side, ``make mutants`` 16 and
-``make formal`` 13). An earlier run of fewer tests took 30 minutes on six
+The last whole run took 60 minutes on eight cores (``make test`` 32
+minutes and ``make coverage`` 32 minutes side by side, ``make mutants`` 14
+and ``make formal`` 13). An earlier run of fewer tests took 30 minutes on six
 cores. Before the tests were made cheaper it took 181 minutes on two,
 against the 120 that CI is given.
 ``.ci/run`` reads the core count, and below six cores it leaves out
