@@ -31,7 +31,7 @@ module ak_tracker_elog
     // EVENTS
     input  logic [NumMemChannels-1:0] read_fire,
     input  logic [NumMemChannels-1:0] write_fire,
-    input  logic                      amo_fire,
+    input  logic                      amo_executed,  // an atomic done on a line without poison
     output logic                      evt_atomic,
     output logic                      evt_mem_read,
     output logic                      evt_mem_write
@@ -209,7 +209,7 @@ module ak_tracker_elog
     end else begin
       read_backlog_q  <= drain_backlog(read_backlog_q, read_fire);
       write_backlog_q <= drain_backlog(write_backlog_q, write_fire);
-      evt_atomic_q    <= amo_fire;
+      evt_atomic_q    <= amo_executed;
       evt_mem_read_q  <= (read_backlog_q != '0) || (read_fire != '0);
       evt_mem_write_q <= (write_backlog_q != '0) || (write_fire != '0);
     end

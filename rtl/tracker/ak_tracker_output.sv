@@ -148,6 +148,12 @@ module ak_tracker_output
   );
 
   // ERROR LOG AND EVENTS
+  // An atomic on a poisoned line is done without executing, so only the
+  // atomic unit's clean completions count as executed.
+  logic amo_executed;
+
+  assign amo_executed = amo.done_valid && !amo.done.poison;
+
   ak_tracker_elog #(
       .TRACKERS(TRACKERS)
   ) u_elog (
@@ -170,7 +176,7 @@ module ak_tracker_output
       .elog              (elog),
       .read_fire         (read_fire),
       .write_fire        (write_fire),
-      .amo_fire          (amo_fire),
+      .amo_executed      (amo_executed),
       .evt_atomic        (evt_atomic),
       .evt_mem_read      (evt_mem_read),
       .evt_mem_write     (evt_mem_write)
