@@ -409,13 +409,15 @@ Reserves
 
    "lane quota", "requests of one lane", "up to ``QUOTA_MAX``, from entries left free beyond ``INT_RESERVE`` and the unused writeback reserves"
    "writeback reserve", "``WR_EVICT`` and ``EVICT`` of one host", "``TRACKERS`` / 8 per host, 32 at full size"
-   "internal", "victim recalls, flip probes and flip recalls", "up to ``TRACKERS`` / 16 held at once, from ``INT_RESERVE`` and any entry left outside the writeback reserves and the lanes' ``QUOTA_MIN``"
+   "internal", "victim recalls, flip probes and flip recalls", "up to ``TRACKERS`` / 16 held at once, from ``INT_RESERVE`` (at least 1, ahead of the lanes' ``QUOTA_MIN``) and any entry left outside the writeback reserves and the lanes' ``QUOTA_MIN``"
 
 At full size the writeback reserve is as deep as the host's writeback queue in
 ingress, so every writeback ahead of a snoop response finds an entry. At
 ``TRACKERS = 64`` the reserve shrinks to 8 while the ingress queue stays 32
 deep, so there a long burst of writebacks waits for reserve entries to retire.
-An internal entry may share a cycle with a lane 0 request only when two entries
+Within ``INT_RESERVE`` an internal entry takes an entry that the lanes leave
+free for it, so it may share a cycle with any lane 0 request. Beyond the
+reserve it may share a cycle with a lane 0 request only when two entries
 outside the writeback reserves and the lanes' minimums are free. The lane and
 reserve counts take a retirement in two register stages (the retire ports,
 then the pools of the retired entries), and the free count used beside them

@@ -420,11 +420,18 @@ monitor.
   sum, ``INT_RESERVE`` and the writeback reserves fit in ``TRACKERS``.
 - Victim recalls, flip invalidations and flip probes are internal entries.
   They come from a pool of at most ``TRACKERS`` / 16 entries held at once (16
-  at full size, 4 below 64 entries). An internal entry is allocated only while
-  more entries are free than the unused writeback reserves and the entries
-  that both lanes lack to reach their ``QUOTA_MIN``, so it never takes an entry
-  kept for a lane's minimum. Up to ``INT_RESERVE`` of them use the entries
-  that the lanes leave free for them.
+  at full size, 4 below 64 entries). While fewer than ``INT_RESERVE`` internal
+  entries are held, an internal entry is allocated whenever more entries are
+  free than the unused writeback reserves. It then takes one of the entries
+  that the lanes leave free for ``INT_RESERVE``, even where a lane lacks it to
+  reach its ``QUOTA_MIN``. Beyond ``INT_RESERVE``, an internal entry is
+  allocated only while more entries are free than the unused writeback
+  reserves and the entries that both lanes lack to reach their ``QUOTA_MIN``.
+- ``INT_RESERVE`` is at least 1, so internal work always finds an entry,
+  whatever the quota and reserve registers hold, and every flip and victim
+  recall that requests wait on completes. Where the minimums, ``INT_RESERVE``
+  and the writeback reserves fit in ``TRACKERS``, no internal entry takes an
+  entry kept for a lane's minimum.
 - The limits above are checked against counts that see a retirement three
   cycles late. A lane at its ``QUOTA_MAX`` allocates again at the earliest in
   the third cycle after one of its entries retires, and a retired entry counts
@@ -1041,7 +1048,7 @@ Resources
    "0x064", "``QUOTA_MAX_1``", "8:0", "RW", "``TRACKERS``", "most entries lane 1 may hold"
    "0x068", "``QUOTA_MIN_0``", "8:0", "RW", "0", "entries kept for lane 0"
    "0x06C", "``QUOTA_MIN_1``", "8:0", "RW", "0", "entries kept for lane 1"
-   "0x070", "``INT_RESERVE``", "8:0", "RW", "8", "entries kept for internal work"
+   "0x070", "``INT_RESERVE``", "8:0", "RW", "8", "entries kept for internal work, at least 1"
    "0x080", "``SNOOP_TIMEOUT``", "23:0", "RW", "8192", "snoop timeout in cycles"
    "0x084", "``QUARANTINE``", "7:0", "RW", "16", "timeouts before a silent tag is freed, at most 32 (2H) or 64 (1H)"
    "0x088", "``FLIP_THRESHOLD``", "7:0", "RW", "16", "atomics to a page that flip it"
@@ -1059,6 +1066,8 @@ The legal range of ``QUARANTINE`` is the depth of the engine's quarantine
 table, 32 tags per host in the 2H build and 64 in the 1H build. A write
 whose bits 7:0 hold a larger value is clamped to that depth, and the register
 reads back the clamped value.
+
+A write of 0 to ``INT_RESERVE`` is stored as 1, and the register reads back 1.
 
 Error log and counters
 ~~~~~~~~~~~~~~~~~~~~~~

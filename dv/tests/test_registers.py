@@ -704,7 +704,8 @@ class RegisterTest(BenchBaseTest):
 
 # TESTS
 
-# QUARANTINE is clamped to the depth of the build's quarantine table
+# QUARANTINE is clamped to the depth of the build's quarantine table, and
+# INT_RESERVE reads 1 after a write of 0
 QUARANTINE_DEPTH = {"1h": 64, "2h": 32}
 
 
@@ -712,6 +713,8 @@ def read_back(register, value, build):
     field = value & register.bits
     if register.name == "QUARANTINE":
         return min(field, QUARANTINE_DEPTH[build])
+    if register.name == "INT_RESERVE":
+        return max(field, 1)
     return field
 
 @pyuvm.test()
@@ -821,7 +824,7 @@ class test_register_access(RegisterTest):
                     if value_of(dut.irq) != 0:
                         bench.error("irq is high with every enable set and IRQ_STATUS clear")
                 await apb.write(address, 0)
-                await apb.expect(address, 0, f"{label} after zeros")
+                await apb.expect(address, read_back(register, 0, bench.build), f"{label} after zeros")
                 if register.name == "CTRL":
                     await apb.expect(status, STATUS_INIT_DONE | STATUS_IDLE, "STATUS with ENABLE clear")
                 # The strobe is ignored, so a write with one strobe bit is a full word

@@ -21,5 +21,6 @@ bind ak_regs ak_regs_chk #(
     .extra_events(extra_events_q),
     .event_clear (event_clear_q),
     .event_count (event_count_q),
-    .quarantine  (quarantine_q)
+    .quarantine  (quarantine_q),
+    .reserve     (reserve_q)
 );

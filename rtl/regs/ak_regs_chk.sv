@@ -26,7 +26,8 @@ module ak_regs_chk
     input logic                              event_clear,
     input logic        [NumEvents-1:0][31:0] event_count,
 
-    input logic [7:0] quarantine
+    input logic [7:0]          quarantine,
+    input logic [EntryWidth:0] reserve
 );
 
   localparam int unsigned IrqSnoopTimeout = 2;
@@ -125,6 +126,13 @@ module ak_regs_chk
 
   assert_quarantine_in_range :
   assert property (p_quarantine_in_range);
+
+  property p_reserve_nonzero;
+    @(posedge clk) disable iff (!rst_n) reserve != '0;
+  endproperty
+
+  assert_reserve_nonzero :
+  assert property (p_reserve_nonzero);
 
   property p_irq_matches;
     @(posedge clk) disable iff (!rst_n) irq == (|(irq_status_q & irq_enable_q));

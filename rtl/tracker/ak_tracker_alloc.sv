@@ -218,6 +218,7 @@ module ak_tracker_alloc
   logic [NumLanes-1:0][1:0]       lane_room_at;
   logic [NumLanes-1:0][1:0]       writeback_room_at;
   logic [1:0]                     internal_limit_at;
+  logic [1:0]                     internal_reserve_at;
 
   always_comb begin
     for (int step = 0; step < Steps; step++) begin
@@ -240,6 +241,8 @@ module ak_tracker_alloc
     end
     internal_limit_at[0] = internal_base < CountWidth'(InternalEntries);
     internal_limit_at[1] = internal_base + 1'b1 < CountWidth'(InternalEntries);
+    internal_reserve_at[0] = internal_base < cfg.internal_reserve;
+    internal_reserve_at[1] = internal_base + 1'b1 < cfg.internal_reserve;
   end
 
   always_ff @(posedge clk) begin
@@ -275,10 +278,14 @@ module ak_tracker_alloc
       none_left_q      <= none_left;
       one_left_q       <= one_left_at[general_taken];
 
-      // An internal entry may share its cycle with a lane 0 request, so it
-      // takes the last entry only where lane 0 cannot.
+      // Below INT_RESERVE an internal entry takes an entry that the lanes
+      // leave free for it, even one that a lane lacks for its QUOTA_MIN,
+      // because a flip or a victim recall that requests wait on must always
+      // find an entry. Beyond the reserve it may share its cycle with a lane
+      // 0 request, so it takes the last entry only where lane 0 cannot.
       internal_room_q <= internal_limit_at[recall_take] &&
-          (internal_ample_at[beside_taken] ||
+          (internal_reserve_at[recall_take] ||
+           internal_ample_at[beside_taken] ||
            (internal_last_at[beside_taken] && (none_left[0] || !lane_room[0])));
     end
   end

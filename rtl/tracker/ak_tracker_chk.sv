@@ -222,8 +222,9 @@ module ak_tracker_chk
   // RESERVES
   // Requests of one cycle together never dip into the unused part of the
   // internal reserve or of a writeback reserve. Internal entries never dip
-  // into the writeback reserves or into what a lane lacks to reach its
-  // QUOTA_MIN, and stay within their own limit.
+  // into the writeback reserves, take what a lane lacks to reach its
+  // QUOTA_MIN only from the unused internal reserve, and stay within their
+  // own limit.
   localparam int unsigned SumWidth = CountWidth + 3;
 
   logic [SumWidth-1:0] held_back;
@@ -253,10 +254,12 @@ module ak_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       request_fire != '0 |-> SumWidth'(free_count) >= held_back + internal_unused + taken);
 
-  internal_beside_minimums :
+  internal_in_reserve_or_beside_minimums :
   assert property (@(posedge clk) disable iff (!rst_n)
-      recall_take |-> SumWidth'(free_count) >= held_back + lacking + taken + 1'b1 &&
-      internal_count < CountWidth'(internal_entries(TRACKERS)));
+      recall_take |-> internal_count < CountWidth'(internal_entries(TRACKERS)) &&
+      ((internal_count < reserve_seen_q &&
+        SumWidth'(free_count) >= held_back + internal_unused + taken) ||
+       SumWidth'(free_count) >= held_back + lacking + taken + 1'b1));
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_reserve
     if (lane < HOSTS) begin : g_host
