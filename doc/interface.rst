@@ -182,8 +182,9 @@ low. On top of the handshake every channel is credited.
   while disabled are returned once ``ENABLE`` is set again.
 - Outbound channels (NDR, DRS, BISnp): the block starts with no credit and
   sends only while it holds one. The host returns credits on
-  ``hN_<ch>_credit``. The block counts up to 255 credits per channel, and the
-  host must not return more than that. The host may also hold ready low.
+  ``hN_<ch>_credit``, and a returned credit can be used from the cycle after
+  its pulse. The block counts up to 255 credits per channel, and the host
+  must not return more than that. The host may also hold ready low.
 
 Messages from host to block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -682,8 +683,10 @@ Timeouts and quarantine
   the answer or as late.
 - When an ``INV`` times out, the owning entry gets poison and the line is
   written to memory with the poison flag. This happens even if the silent host
-  held the line clean, because the block cannot know. The host is dropped from
-  the filter, the tag is quarantined, the timeout is logged and
+  held the line clean, because the block cannot know. A full-line write that
+  owns the snoop (a host ``WR`` or a line of an accelerator write) instead
+  writes its own data and poison flag and is answered as usual. The host is
+  dropped from the filter, the tag is quarantined, the timeout is logged and
   ``IRQ_STATUS.SNOOP_TIMEOUT`` is set.
 - A late response to a quarantined tag frees the tag, and is discarded and
   logged.
@@ -705,10 +708,11 @@ Timeouts and quarantine
   error in that set before the tag is released has such a writeback judged
   under set invalidation, where it can be kept.
 - A quarantined tag that is never answered is released after ``QUARANTINE``
-  further timeouts. While its host is not contained, a released tag is never
-  used again for a snoop to that host. A late response then finds no snoop
-  with its tag and is dropped as an unknown tag, and never completes a newer
-  snoop. The tag is free for snoops to the other host at once.
+  further timeouts of the same host. While its host is not contained, a
+  released tag is never used again for a snoop to that host. A late response
+  then finds no snoop with its tag and is dropped as an unknown tag, and never
+  completes a newer snoop. The tag is free for snoops to the other host at
+  once.
 - A host that stops answering loses a tag to every timeout. When h has no
   free tag and no snoop outstanding, so that every one of its 256 tags is
   quarantined or retired, a snoop to h is not sent. It takes its slot
@@ -761,10 +765,10 @@ Host obligations
 The block relies on the host side of the link to keep these rules, and the
 testbench's host agent keeps them.
 
-- A host has at most one request or writeback per line in flight. It sends
-  no request for a line while its own ``WR_EVICT`` or ``EVICT`` of that line
-  waits for ``CMP``, and it evicts no line while it has a request to that line
-  outstanding. Without this, an upgrade ``RD_E`` can cross the host's own
+- A host has at most one ``RD_S``, ``RD_E``, ``EVICT`` or ``WR_EVICT`` per
+  line in flight, and while one of them is in flight it has no other request
+  to that line in flight. ``RD``, ``WR`` and ``ATOMIC`` to one line may be in
+  flight together. Without this, an upgrade ``RD_E`` can cross the host's own
   ``EVICT`` and leave the host exclusive with no presence in the filter.
 - A host answers ``INV`` from its cache state at once, with ``RspIDirty`` and
   the line if it holds the line modified and with ``RspI`` otherwise (also
@@ -869,7 +873,11 @@ device-biased (1).
 
 The hot-page detector counts atomics on pages inside the table that the bias
 unit did not find device-biased at allocation, which includes pages whose
-table line misses the bias cache. It holds counts for up to 16 pages.
+table line misses the bias cache. Atomics that wait on a locked page or on a
+fill buffer are counted at allocation. For example, three atomics that wait
+on a page's flip to device and one more allocated after the page is flipped
+back to host, all within ``FLIP_WINDOW`` cycles of the first, count four.
+The detector holds counts for up to 16 pages.
 
 - An atomic to a page with no count, or allocated ``FLIP_WINDOW`` or more
   cycles after the first atomic of the page's count, starts a new count of 1.
@@ -883,7 +891,9 @@ table line misses the bias cache. It holds counts for up to 16 pages.
   buffer, or when an ``RD_S`` or ``RD_E`` of the page is being allocated as
   the flip would start.
   A dropped page keeps its count and asks again at its next atomic. A page
-  whose flip starts loses its count.
+  whose flip starts loses the count of the atomics allocated before the
+  start. An atomic allocated in the last few cycles before the start may
+  instead begin the page's next count.
 - A hot page whose table line is in the bias cache and shows it
   device-biased already is unlocked without a flip, and no byte is written.
   Otherwise the flip runs and writes 1 again.
@@ -908,18 +918,20 @@ The port drives lane 1 of the tracker in the 1H build.
 - An unsupported size, burst type, alignment, endianness or atomic gives
   ``SLVERR``. An address inside the bias table gives ``DECERR``. Either way
   nothing is written.
-- Poisoned read data is returned with every ``RPOISON`` bit set. Any
+- A read of a poisoned line, or of one whose memory read returned an error,
+  returns ``RRESP`` OKAY with every ``RPOISON`` bit set. Any
   ``WPOISON`` bit set writes the line with the poison flag and answers
   ``SLVERR``, and an atomic with poisoned operands executes nothing.
 
 Transfers and line requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``AWREADY`` and ``ARREADY`` are high only while ``INIT_DONE`` and
-``CTRL.ENABLE`` are both set. Write data is taken only for bursts whose
-address has been accepted, so write data and responses of accepted bursts
-still flow while ``ENABLE`` is clear. The port counts write beats from
-``AWLEN`` and ignores ``WLAST``.
+``AWREADY`` and ``ARREADY`` follow ``INIT_DONE`` and ``CTRL.ENABLE`` one
+cycle late. They can be high only in a cycle that follows one in which both
+were set. Write data is taken only for bursts whose address has been
+accepted, so write data and responses of accepted bursts still flow while
+``ENABLE`` is clear. The port counts write beats from ``AWLEN`` and ignores
+``WLAST``.
 
 Each line request carries source ``SrcAccel`` and a 10-bit tag that holds
 the port's reorder index. Bit 9 is 0 for a read, whose low bits name the
@@ -1090,14 +1102,14 @@ Error log and counters
    "0x280", "``EVENT_CLEAR``", "0", "W1S", "0", "clears every event counter"
 
 The head registers read 0 while the log is empty. ``ELOG_POP`` on an empty log
-does nothing. The cycle count is a free-running 32-bit counter started at
-reset.
+does nothing. The cycle count is a free-running 32-bit counter that is 0 in
+the first cycle after reset ends.
 
 .. csv-table:: Events
    :header: "e", "Event"
 
-   "0", "request accepted from host 0"
-   "1", "request accepted from host 1 or the accelerator"
+   "0", "message taken from host 0 on Req or RwD, once per message, writebacks and messages that fail an ingress check included"
+   "1", "message taken from host 1 as for event 0, or line request of the accelerator port"
    "2", "atomic executed"
    "3", "memory read issued, bias table reads included"
    "4", "memory write issued, bias table writes included"
@@ -1114,6 +1126,12 @@ counted in that cycle is counted after it, so a counter that counts one event
 in that cycle reads 1 afterwards and no event is lost. Events counted before
 that cycle are cleared.
 
+Events 3 and 4 count a memory transaction when it is issued to a memory
+channel, which can be some cycles before or after ``ARVALID`` or
+``AWVALID`` rises for it. Which side of an ``EVENT_CLEAR`` a transaction
+issued near the clear falls on is therefore free, but no transaction is lost
+or counted twice.
+
 Error log, containment and interrupt
 ------------------------------------
 
@@ -1122,11 +1140,15 @@ error that finds the log full is lost, increments the lost count and sets
 ``IRQ_STATUS.ELOG_OVERFLOW``. Its sticky bit is set all the same. A logged
 error sets ``IRQ_STATUS.ERROR_LOGGED``.
 
-The address is the host address for errors found at a host port, 0 for
-snoop responses (which carry no address) and the DPA for memory and internal
-errors. A stale ``WR_EVICT`` is found in the tracker and logs the DPA of its
-line. The tag is the host tag, or the snoop tag for snoop errors. The source
-is 0 for host 0, 1 for host 1, 2 for the accelerator and 3 for internal work.
+The address is the host address as sent, low 6 bits included, for errors
+found at a host port. It is 0 for snoop responses (which carry no address)
+and for ``ElogSnoopTimeout``, and the DPA for memory and internal errors. A
+stale ``WR_EVICT`` is found in the tracker and logs the DPA of its line. The
+tag is the host tag, or the snoop tag for snoop errors. The source is 0 for
+host 0, 1 for host 1, 2 for the accelerator and 3 for internal work.
+``ElogMemPoison``, ``ElogMemReadErr`` and ``ElogMemWriteErr`` carry the
+source and tag of the request whose transaction failed (for the accelerator,
+the tag of its line request), and source 3 with tag 0 for internal work.
 A snoop response is checked for its tag before its state, so a response with
 a reserved state and an unknown tag is logged as ``ElogSnoopTag``.
 
@@ -1179,7 +1201,7 @@ another tag.
    "reserved atomic op or size, 128-bit non-``CAS``, misaligned offset", "``ERR(AtomicForm)``", "``ElogAtomicForm``"
    "address outside every window of the host", "``ERR(Window)``", "``ElogWindow``"
    "tag in flight", "dropped, no response", "``ElogTagReuse``"
-   "RwD beat with ``last`` = 0", "this beat and every beat up to and including the next with ``last`` = 1 are dropped, ``ERR(BeatCount)`` for the first beat's tag, one credit per beat in the first beat's credit class", "``ElogBeatCount``"
+   "RwD beat with ``last`` = 0", "this beat and every beat up to and including the next with ``last`` = 1 are dropped whatever they carry, ``ERR(BeatCount)`` for the first beat's tag, one credit per beat in the first beat's credit class", "``ElogBeatCount``"
    "poisoned ``WR`` data", "line written poisoned, ``ERR(Poison)``", "``ElogWritePoison``"
    "poisoned ``WR_EVICT`` data", "line written or merged poisoned, ``ERR(Poison)``, but a stale one is discarded and answered ``CMP``", "``ElogWritePoison``"
    "poisoned atomic operand", "nothing executed or written, ``ERR(Poison)``", "``ElogWritePoison``"
@@ -1189,7 +1211,7 @@ another tag.
    "memory write ``SLVERR`` or ``DECERR``", "response unchanged, line content not defined", "``ElogMemWriteErr``"
    "BIRsp while no snoop is outstanding, or with an unknown tag", "dropped", "``ElogSnoopTag``"
    "BIRsp with a reserved state or unexpected data", "dropped", "``ElogSnoopState``"
-   "``INV`` never answered", "line poisoned, owner gets poison, tag quarantined", "``ElogSnoopTimeout``"
+   "``INV`` never answered", "line poisoned and owner gets poison unless the owner is a full-line write, tag quarantined", "``ElogSnoopTimeout``"
    "``INV_SET`` never answered", "host dropped from the set, nothing poisoned, tag quarantined", "``ElogSnoopTimeout``"
    "late snoop response", "discarded, tag freed", "``ElogSnoopLate``"
    "uncorrectable filter tag error", "set invalidation", "``ElogFilterEcc``"
@@ -1243,12 +1265,13 @@ without delay and holding ready high, and over 8,192 cycles of steady state.
    "read and write mix, 2H", "the same on both ports at once", "0.9 messages per cycle on each port"
    "random-line atomics", "``ATOMIC`` to random lines", "0.98 atomics per cycle"
    "same-line atomics", "``ATOMIC`` to one line", "0.49 atomics per cycle"
+   "accelerator reads and writes, 1H", "16-beat INCR reads and writes to pages with no conflict", "0.98 line requests per cycle"
    "atomic on a held line", "host answers snoops after 200 cycles", "240 cycles from acceptance to response"
    "bad input (1% of messages, ten silent snoops)", "random traffic", "no mismatch, every bad message logged, all entries drain"
    "lane 1 under flips", "host 0 flips three pages back and forth with 48 reads parked behind each flip, beside the read and write mix of host 1 (2H) or accelerator reads and writes (1H)", "0.9 messages per cycle on host 1's port, 0.9 line requests per cycle on the accelerator port"
 
-The atomic limits are the targets of one and one half per cycle, less 2% for
-the edges of the window.
+The limits of 0.98 and 0.49 are the targets of one and one half per cycle,
+less 2% for the edges of the window.
 
 Under flips a 2H host must keep 0.9 messages per cycle and the accelerator
 one line request per cycle. Lane 1 shares its allocation slot with internal
@@ -1269,3 +1292,12 @@ the same line allocated before it and still in flight at its allocation. When
 snoops apply, twice ``SNOOP_TIMEOUT`` and 256 cycles are added. When the testbench stalls a
 channel, the bound stretches by the cycles in which the stalled channel held
 a response or a memory transaction back.
+
+A lane whose ``QUOTA_MAX`` is below ``TRACKERS`` / 4 also makes a request
+wait behind earlier requests of its host to other lines. For a request of
+such a lane, each request of the same host that was accepted before it and
+is still unanswered at its handshake adds 200 cycles to the bound.
+
+While a ``BIAS_CLEAR`` runs, requests that need the bias of a page wait for
+it (about 16,800 cycles for a 1 MB table). The bound of such a request counts
+from the end of the clear.
