@@ -272,8 +272,10 @@ Hot-page detector
 -----------------
 
 The detector has 16 entries of (page, count, first cycle, old). It is fed one
-cycle after the answer stage by every atomic lookup answered ``BiasHost`` on a
-page inside the table, lane 0 first. It runs in two stages:
+cycle after the answer stage by every atomic lookup of a page inside the
+table that is not answered ``BiasDevice``, lane 0 first. That is an atomic
+answered ``BiasHost``, and one that waits on a lock (``BiasLocked``) or on a
+fill buffer (``BiasMiss``). It runs in two stages:
 
 - The compare stage compares both pages with the 16 entries and registers
   the results. An entry that the count stage writes in the same cycle is
@@ -634,8 +636,9 @@ Known limits
   simulated. The clamp is checked only by reading the RTL.
 - A parked read retries on every resolve until a lock frees, which costs
   resolve slots while all 4 locks are held.
-- Atomics released from a waiter list are not counted by the hot-page
-  detector, only those answered at allocation.
+- The hot-page detector counts an atomic only at allocation. An atomic that
+  waits on a lock or a fill buffer is counted then, even when its page turns
+  out device-biased, and is not counted again when it is released.
 - The masking of a way made valid in the read cycle matters only when that
   way still holds a line from before a clear or a table move. No test makes
   that case happen.
