@@ -35,11 +35,10 @@ BIAS_SIZE_MB = 2
 EVENT_BIAS_FLIP = 7
 
 RATE_WARMUP = 512
-RATE_WINDOW = 2048
+RATE_WINDOW = 8192
 # Lane 1 allocates one line request a cycle, so reads and writes of the port
-# share a ceiling of 1.0. The limit keeps the 10% margin that the host port's
-# read and write mix is given.
-RATE_LIMIT = 0.9
+# share a ceiling of 1.0, and the limit allows 2% for the window's edges.
+RATE_LIMIT = 0.98
 RATE_BEATS = 16
 # Atomics of distinct lines have the same ceiling, and the limit is the one the
 # host port's random-line atomics are held to.
@@ -794,7 +793,7 @@ class test_atomic_rate(AccelTest):
         env.require_commit_monitor()
         agent = env.accel
         rng = env.rng
-        lines = rng.sample(range(1 << 18), 8192)
+        lines = rng.sample(range(1 << 18), 16384)
         loads = []
         stop = {"done": False}
 

@@ -90,8 +90,8 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | Random-line atomics, 1H | 1 per cycle (test limit 0.98) | 0.997 accepted, 0.986 completed; 0.9990 with the bias table | `make test` (`test_throughput`, `test_page_bias`) |
 | Same-line atomics, 1H | 1 per 2 cycles (test limit 0.49) | 0.500; 0.5000 with the bias table | `make test` (`test_throughput`, `test_page_bias`) |
 | Atomic on a held line, host answering after 200 cycles | 240 cycles | worst 235 (1H), 239 (2H) | `make test` (`test_snoop`) |
-| Accelerator reads and writes, 1H | one line a cycle | 1.000 line requests a cycle | `make test` (`test_accel_port`) |
-| Accelerator atomics, 1H | one line a cycle (test limit 0.98) | 1.000 line requests a cycle | `make test` (`test_accel_port`) |
+| Accelerator reads and writes, 1H | one line a cycle (test limit 0.98) | 1.000 line requests a cycle | `make test` (`test_accel_port`) |
+| Accelerator atomics, 1H | one line a cycle (test limit 0.98) | 0.996 line requests a cycle | `make test` (`test_accel_port`) |
 | 2H private window beside a host that ignores its snoops | 0.9 per port | 0.988 and 0.983 | `make test` (`test_isolation`) |
 | Lane 1 while host 0 flips pages with parked reads | 0.9 per cycle (2H), one line a cycle (1H, test limit 0.9) | 0.941 (2H), 0.949 (1H) | `make test` (`test_gap_lane_rate`) |
 | 20,000-atomic mix over 64 lines | matches the model | matches | `make test` (`test_atomics`) |
@@ -110,8 +110,7 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | Memory write side's AW-ahead count stays within 10 (mutant m05) | proved | unbounded, proved by k-induction (the count never passes 8) | `make formal` |
 | Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -154.7 ps (1H) and -145.4 ps (2H); see Known issues | `make synth` |
 
-Rates are measured over 8,192 cycles with seed 1 (the accelerator's over
-2,048). `make synth` and `make model` run outside CI. The
+Rates are measured over 8,192 cycles with seed 1. `make synth` and `make model` run outside CI. The
 unit figures are in the unit notes, and the synthesis notes in
 `doc/implementation.rst`.
 
@@ -211,7 +210,8 @@ only compute parameters.
   registers, -387.3 ps after it (the best of two tries there, -347.7 ps,
   left the entries' request fields without reset and was not kept), and
   -515.9 ps after lane 1's slot wait was bounded, in two runs that gave the
-  same netlist. Every failing path starts at an input port of the unit
+  same netlist, and -371.0 ps after internal entries within `INT_RESERVE`
+  were let past the lanes' minimums. Every failing path starts at an input port of the unit
   (`doc/implementation.rst`, Reset of control registers and Lane 1 slot
   wait). In the whole design the tracker's groups fail by 145.4 ps at worst
   (2H) and 60.6 ps (1H).
