@@ -728,6 +728,30 @@ staged set (-104.2 ps at worst), host 1's ingress routing from the tracker's rou
 154.7 ps, and the tracker's CAM and internal request registers and the bias unit's staged page
 from the accelerator's fill queue count by up to 60.6 ps.
 
+Internal reserve and atomic event
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Internal entries within ``INT_RESERVE`` now pass the lanes' minimums (one more compare and an OR
+into ``internal_room_q`` in ``ak_tracker_alloc``), and event 2 is taken from the atomic unit's
+completion instead of its issue. The tracker on its own after both changes:
+
+=====================  ========
+Tracker                After
+=====================  ========
+Cells                  726,694
+Area (um2)             93,850
+Worst slack (ps)       -371.0
+Total negative (ps)    -526,364
+Failing groups         41
+Estimated slack (ps)   -137
+Reset slack (ps)       -291.9
+=====================  ========
+
+Neither change lies on a failing path. The worst path now runs from the snoop engine's request
+ready into ``u_pass.snoop_q``, and the 145 ps better worst slack is the redraw described under
+Repeatable figures, not a gain of the change. ``make synth`` of the whole design was not run
+after it.
+
 Repeatable figures
 ------------------
 
