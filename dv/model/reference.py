@@ -143,6 +143,8 @@ class DcohModel:
         self.write_faults = {}  # line -> list of "slverr", "decerr"
         self.bias = BiasModel(self)
         self.commits = 0
+        self.atomics_executed = 0  # ran on a clean line, as event 2 counts them
+        self.atomics_poisoned = 0  # refused because the line or its read was poisoned
         self.snoop_timeout = spec.SNOOP_TIMEOUT_RESET
         self.quarantine_limit = spec.QUARANTINE_RESET
         self.filter_sets = spec.FILTER_SETS
@@ -605,7 +607,9 @@ class DcohModel:
             return Expect("ndr", opcode=spec.NDR_ERR, err_code=spec.ERR_POISON)
         data, poison, known = self._value(req, effect, self._may_forward_poison(req))
         if poison:
+            self.atomics_poisoned += 1
             return Expect("drs", data=0, data_known=known, poison=True, poison_known=known)
+        self.atomics_executed += 1
         operand, compare = operand_fields(req.data, req.amo_size)
         offset = req.addr & 0x3F
         old, new_line, writes = apply_to_line(
@@ -651,6 +655,8 @@ class DcohModel:
         self.undefined.update(self.unwritten)
         self.unwritten.clear()
         self.line_last.clear()
+        self.atomics_executed = 0
+        self.atomics_poisoned = 0
         for flight in self.in_flight:
             for req in flight.values():
                 if req.outcome == "alloc" and req.opcode != spec.OP_RD:
