@@ -178,6 +178,9 @@ Tests
    "", "``test_late_answer_frees_lost_tag``", "1H, 2H", "the same, with the 256th ``INV`` sent alone so that its tag is the one left quarantined. The last 12 writes and an atomic time out without a BISnp, set ``IRQ_STATUS.SNOOP_TIMEOUT`` again and poison the atomic. Host 0 then answers the quarantined ``INV`` late, which is logged as late, and the next write to a line it holds sends a BISnp with that tag, which host 0 answers, and stores its data"
    "", "``test_other_host_snooped_while_tags_lost``", "2H", "after the same exhaustion, host 0 writes a line that host 1 holds modified while host 1's atomic meets a line that host 0 holds. Host 1 takes and answers its ``INV`` and the write stores its data, while the atomic times out without a BISnp and returns poison"
    "", "``test_model_tagless_timeouts``", "2H", "the reference model's rule for a host with no snoop tag left, on hand-made cases"
+   "``test_gap_events``", "``test_atomic_event_skips_poisoned_lines``", "1H, 2H", "six lines written with ``WR`` and ``poison`` = 1, then ``EVENT_CLEAR`` and one ``ATOMIC`` ADD of 64 bits to each. Each gets a poisoned DRS with data 0, memory is not written and ``EVENT_COUNT_2`` reads 0. Same-line chains of four atomics on two of the lines read 0 as well. Then 22 atomics of every op and size on clean lines, two of them lines cleared by a good write, with four failing CAS among them, read exactly 22"
+   "", "``test_accelerator_atomic_event_skips_poisoned_lines``", "1H", "the same with accelerator atomics of every kind on six lines written with ``WPOISON``, which read 0, and 14 on clean lines with two failing AtomicCompare, which read 14"
+   "", "``test_atomic_event_in_mixed_traffic``", "1H, 2H", "480 random requests from every source (host 0 and the accelerator in 1H, both hosts on shared lines in 2H) on eight lines, with atomics, clean and poisoned writes, reads and poisoned operands. ``EVENT_COUNT_2`` must equal the atomics that the model executed on clean lines, and the run must contain both kinds"
 
 The tests that need bigger runs than CI allows take their sizes from module
 constants. The directed protocol cases in ``dv/tests/cases`` were drawn from
@@ -201,6 +204,7 @@ Requirements and review cases
    "same-line atomics one per two cycles (R8)", "``test_same_line_atomic_rate``, ``test_same_line_atomic_chain``"
    "bad input, each fault and 1% mixed", "``test_bad_input``"
    "poison on an atomic's read, the atomic must not write", "``test_atomic_on_poisoned_line``"
+   "event 2 counts only atomics that execute", "``test_gap_events``"
    "failing 128-bit CAS with queued same-line adds", "``test_cas128_fail_with_queued_adds``"
    "reset in mid-traffic and first cycle after reset", "``test_reset``"
    "R6, B ahead of R on a shared ID", "``test_b_ahead_of_r_on_shared_ids``"
