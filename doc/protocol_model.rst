@@ -166,13 +166,15 @@ Decisions
 ---------
 
 We had to fix these points to write the models. Each is a rule the
-specification states.
+specification states, or a narrower one where noted.
 
 * A host sends at most one request or writeback per line at a time. It sends
   nothing for a line while its own ``WR_EVICT`` or ``EVICT`` of that line waits
   for ``CMP``, and it evicts no line with a request outstanding. Without this, a
   host's ``RD_S`` can overtake its own writeback or an upgrade its own
-  ``EVICT``, and the host ends with stale data.
+  ``EVICT``, and the host ends with stale data. The specification also lets
+  ``RD``, ``WR`` and ``ATOMIC`` of one host to one line be in flight together,
+  and the models leave that out, since each host has one outstanding request.
 * A poisoned DRS grants I. A host that asked ``RD_E`` from S drops its copy.
   (An earlier version of the message model with upgrades found the S copy
   kept after a poisoned upgrade.)
