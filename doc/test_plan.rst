@@ -181,6 +181,10 @@ Tests
    "``test_gap_events``", "``test_atomic_event_skips_poisoned_lines``", "1H, 2H", "six lines written with ``WR`` and ``poison`` = 1, then ``EVENT_CLEAR`` and one ``ATOMIC`` ADD of 64 bits to each. Each gets a poisoned DRS with data 0, memory is not written and ``EVENT_COUNT_2`` reads 0. Same-line chains of four atomics on two of the lines read 0 as well. Then 22 atomics of every op and size on clean lines, two of them lines cleared by a good write, with four failing CAS among them, read exactly 22"
    "", "``test_accelerator_atomic_event_skips_poisoned_lines``", "1H", "the same with accelerator atomics of every kind on six lines written with ``WPOISON``, which read 0, and 14 on clean lines with two failing AtomicCompare, which read 14"
    "", "``test_atomic_event_in_mixed_traffic``", "1H, 2H", "480 random requests from every source (host 0 and the accelerator in 1H, both hosts on shared lines in 2H) on eight lines, with atomics, clean and poisoned writes, reads and poisoned operands. ``EVENT_COUNT_2`` must equal the atomics that the model executed on clean lines, and the run must contain both kinds"
+   "``test_gap_reserve``", "``test_flip_with_no_internal_reserve``", "1H, 2H", "with ``INT_RESERVE`` written 0 and ``FLIP_THRESHOLD`` 2, host 0 holds line 63 of a page shared and two atomics flip the page to device bias. Lane 1 (the accelerator in 1H, host 1 in 2H) then reads the page ``TRACKERS`` + 16 times as fast as its port takes them, so that the waiters of the page lock ask for every entry. Host 0 takes the ``INV`` of its line, the table is written, reads allocated before the ``INV`` wait for the table write, and every request is answered within the response bound"
+   "", "``test_int_reserve_zero_reads_back_one``", "1H, 2H", "``INT_RESERVE`` written 0, or with bits 8:0 clear, reads back 1. Writes of 1, 8, 255 and 511, and of values with bits above 8 set, read back bits 8:0"
+   "", "``test_flip_with_minimum_over_capacity``", "1H, 2H", "with ``QUOTA_MIN_0`` written ``TRACKERS``, host 0 holds line 63 of a page shared, sends ``FLIP_THRESHOLD`` atomics to the page and then reads 47 of its other lines. The flip invalidates the line and writes the table, and every request is answered within the response bound"
+   "", "``test_recall_with_minimum_over_capacity``", "1H, 2H", "with ``QUOTA_MIN_0`` written ``TRACKERS``, host 0 fills a filter set with 16 lines shared and reads a 17th line of the set. A victim recall snoops host 0, and the read is answered with ``GrantS`` within the response bound"
 
 The tests that need bigger runs than CI allows take their sizes from module
 constants. The directed protocol cases in ``dv/tests/cases`` were drawn from

@@ -157,6 +157,8 @@ REG_ELOG_POP = 0x114
 REG_ELOG_STICKY = 0x118
 REG_EVENT_COUNT = 0x200
 REG_EVENT_CLEAR = 0x280
+INT_RESERVE_MASK = 0x1FF
+INT_RESERVE_MIN = 1  # a write of 0 is stored as 1
 ID_VALUE = 0x414B4443
 VERSION_MINOR = 1
 VERSION_MAJOR = 0
@@ -222,6 +224,11 @@ def reset_values(trackers, two_hosts, has_accel):
         for offset in (0, 4, 8, 12):
             values[win_reg(window, offset)] = 0
     return values
+
+
+def int_reserve_read_back(value):
+    """INT_RESERVE after a write: bits 8:0, with 0 stored as 1."""
+    return max(value & INT_RESERVE_MASK, INT_RESERVE_MIN)
 
 
 def mem_id(line):

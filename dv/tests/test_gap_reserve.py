@@ -1,0 +1,343 @@
+import os
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from env import DcohEnv, traffic
+from env.accel_agent import LINE_BYTES, LINES_PER_PAGE, AccelEnv
+from env.bias_watch import BiasWatch, TABLE_BASE_MB, TABLE_SIZE_MB, wait_flip_idle
+from env.uvm_env import DcohBaseTest
+from model import spec
+
+BUILD = "2h" if os.environ.get("SIM_TOPLEVEL", "").endswith("_2h") else "1h"
+
+# Window pages of the flip tests, each in a table line of its own
+STARVED_PAGE = 0x040
+MINIMUM_PAGE = 0x080
+HELD_OFFSET = 63
+FLIP_ATOMICS = 2
+EXTRA_READS = 16  # lane 1 reads beyond TRACKERS
+MINIMUM_READS = range(16, 63)  # host 0 reads lines that its atomics leave alone
+SETTLE_CYCLES = 256
+
+# Victim recall
+RECALL_BASE = 0x100
+
+INT_RESERVE_WRITES = (0, 1, 8, 255, 511, 0x200, 0xFFFF_FE05, 0xFFFF_FFFF)
+
+
+# HELPERS
+class Page:
+    """A 4 KB page of a window as host 0 addresses it, shared with host 1 in 2H."""
+
+    def __init__(self, env, index, shared):
+        self.env = env
+        self.index = index
+        self.shared = shared
+
+    def line_index(self, offset):
+        return (self.index << 6) + offset
+
+    def address(self, host, offset):
+        return self.env.host_address(host, self.line_index(offset), shared=self.shared)
+
+    def line(self, offset):
+        return self.env.host[0].dpa_line(self.address(0, offset))
+
+    @property
+    def dpa_page(self):
+        return self.line(0) // LINES_PER_PAGE
+
+
+def response_bound(env, predecessors):
+    return (spec.BOUND_BASE + spec.BOUND_PER_PREDECESSOR * predecessors
+            + spec.BOUND_SNOOP_TIMEOUTS * env.model.snoop_timeout + spec.BOUND_SNOOP_EXTRA)
+
+
+class LaneReads:
+    """Reads of a page on lane 1, all queued at once: host 1 reads in 2H and
+    accelerator read bursts of up to a page in 1H."""
+
+    def __init__(self, env, page, count):
+        self.env = env
+        self.requests = []
+        self.transfers = []
+        if env.has_accel:
+            first = page.line(0)
+            left = count
+            while left:
+                beats = min(left, LINES_PER_PAGE)
+                self.transfers.append(env.accel.read(first * LINE_BYTES, beats))
+                left -= beats
+        else:
+            for index in range(count):
+                request = traffic.read(env, 1, page.line_index(index % LINES_PER_PAGE), shared=True)
+                env.send(request)
+                self.requests.append(request)
+
+    def allocated(self):
+        if not self.transfers:
+            return [request for request in self.requests if request.commit_cycle >= 0]
+        return [line.model for transfer in self.transfers for line in transfer.lines if line.model is not None]
+
+    def held(self):
+        return sum(1 for request in self.allocated() if request.response_cycle < 0)
+
+    def done(self):
+        if self.transfers:
+            return all(transfer.done for transfer in self.transfers)
+        return all(request.response_cycle >= 0 for request in self.requests)
+
+
+async def wait_done(env, finished, limit, what):
+    """Wait for finished() to hold; False after an error. A bound that the
+    scoreboard or the port has already reported ends the wait, so a hung
+    block fails on cycles."""
+    start = env.cycle
+    while env.cycle - start < limit:
+        if finished():
+            return True
+        if env.errors:
+            break
+        await RisingEdge(env.dut.clk)
+    env.error(f"{what}: not done after {env.cycle - start} cycles")
+    for request in list(env.scoreboard.pending.values())[:8]:
+        env.error(f"still waiting: {request.describe()} accepted at {request.accept_cycle}")
+    return False
+
+
+def inv_of(env, line, since=0):
+    return next((snoop for snoop in env.host[0].snoops[since:]
+                 if snoop.opcode == spec.SNP_INV and snoop.line == line), None)
+
+
+def device_flip(watch, page):
+    return next((flip for flip in watch.flips(True) if flip.page == page.dpa_page), None)
+
+
+async def settle(env):
+    await env.wait_quiet()
+    await wait_flip_idle(env)
+    await ClockCycles(env.dut.clk, SETTLE_CYCLES)
+    await env.wait_quiet()
+
+
+async def place_table(env, threshold=None):
+    """The table laid out as a clear leaves it, then enable."""
+    env.require_commit_monitor()
+    if env.has_accel:
+        env.accel.bias_base = TABLE_BASE_MB
+        env.accel.bias_size = TABLE_SIZE_MB
+    watch = BiasWatch(env)
+    await watch.set_up(threshold=threshold, clear=False)
+    return watch
+
+
+async def take_held_line(env, page):
+    agent = env.host[0]
+    request = agent.read_shared(page.address(0, HELD_OFFSET))
+    if not await wait_done(env, lambda: request.response_cycle >= 0, response_bound(env, 0), "the RD_S"):
+        env.check()
+    await env.wait_quiet()
+    if agent.state(page.line(HELD_OFFSET)) != "S":
+        env.error(f"h0 holds line {page.line(HELD_OFFSET):#x} in {agent.state(page.line(HELD_OFFSET))} after its RD_S")
+    return request
+
+
+def check_flip(env, watch, page, mark):
+    """INV of the held line to host 0 and the table write of the flip."""
+    line = page.line(HELD_OFFSET)
+    inv = inv_of(env, line, mark)
+    flip = device_flip(watch, page)
+    if inv is None:
+        env.error(f"h0 took no INV of line {line:#x}, which it held when page {page.dpa_page:#x} flipped")
+    if flip is None:
+        env.error(f"no table write flipped page {page.dpa_page:#x} to device bias")
+    if env.host[0].state(line) != "I":
+        env.error(f"h0 still holds line {line:#x} after the flip")
+    return inv, flip
+
+
+# FLIP WITH NO INTERNAL RESERVE
+class ReserveTest(DcohBaseTest):
+    coherent = True
+    start_options = {"enable": False}
+    bench_class = AccelEnv if BUILD == "1h" else DcohEnv
+
+
+@pyuvm.test()
+class test_flip_with_no_internal_reserve(ReserveTest):
+    """INT_RESERVE written 0 and FLIP_THRESHOLD 2. Host 0 holds line 63 of a
+    page shared, two atomics flip the page to device bias, and lane 1 then
+    reads the page TRACKERS + 16 times as fast as its port takes them. The
+    flip must find an entry for its probe and INV although the waiters of
+    the page lock ask for every entry, and every read is answered."""
+
+    watchdog_cycles = 200_000
+
+    async def scenario(self, env):
+        await env.registers.write(spec.REG_INT_RESERVE, 0)
+        watch = await place_table(env, threshold=FLIP_ATOMICS)
+        page = Page(env, STARVED_PAGE, shared=env.two_hosts)
+        await take_held_line(env, page)
+        mark = len(env.host[0].snoops)
+
+        # ATOMICS, THEN LANE 1 READS
+        atomics = []
+        for offset in range(FLIP_ATOMICS):
+            request = traffic.atomic(env, 0, page.line_index(offset), spec.AMO_ADD, 1, 0, offset + 1,
+                                     shared=page.shared)
+            env.send(request)
+            atomics.append(request)
+        if not await wait_done(env, lambda: atomics[-1].commit_cycle >= 0, response_bound(env, 0), "the atomics"):
+            env.check()
+        count = env.trackers + EXTRA_READS
+        reads = LaneReads(env, page, count)
+
+        # PEAK OF READS HELD BEFORE THE TABLE WRITE
+        peak = {"held": 0, "cycle": env.cycle}
+
+        async def watch_peak():
+            while device_flip(watch, page) is None:
+                held = reads.held()
+                if held > peak["held"]:
+                    peak.update(held=held, cycle=env.cycle)
+                await RisingEdge(env.dut.clk)
+
+        cocotb.start_soon(watch_peak())
+        per_line = -(-count // LINES_PER_PAGE) + FLIP_ATOMICS
+        limit = response_bound(env, per_line) + 4 * count
+        answered = await wait_done(env, lambda: reads.done() and all(r.response_cycle >= 0 for r in atomics),
+                                   limit, f"{count} lane 1 reads and {FLIP_ATOMICS} atomics")
+
+        inv, flip = check_flip(env, watch, page, mark)
+        parked = 0
+        if inv is not None and flip is not None:
+            parked = sum(1 for request in reads.allocated()
+                         if request.commit_cycle < inv.cycle and request.response_cycle > flip.cycle)
+            if not parked:
+                env.error("no lane 1 read allocated before the INV waited for the flip's table write")
+        env.log.info(
+            "%d lane 1 reads: at most %d held at once (cycle %d), INV to h0 at cycle %s, table write at cycle %s, "
+            "%d reads allocated before the INV waited for the table write",
+            count, peak["held"], peak["cycle"], None if inv is None else inv.cycle,
+            None if flip is None else flip.cycle, parked,
+        )  # fmt: skip
+        if not answered:
+            env.check()
+        await settle(env)
+        await watch.check(flips=1)
+        await env.finish("flip_with_no_internal_reserve")
+
+
+# REGISTER
+@pyuvm.test()
+class test_int_reserve_zero_reads_back_one(ReserveTest):
+    """INT_RESERVE holds 1 to 511: a write of 0 reads back 1 and every other
+    value of bits 8:0 reads back as written."""
+
+    watchdog_cycles = 20_000
+    start_options = {}
+    coherent = False
+
+    async def scenario(self, env):
+        for value in INT_RESERVE_WRITES:
+            await env.registers.write(spec.REG_INT_RESERVE, value)
+            got = await env.registers.read(spec.REG_INT_RESERVE)
+            want = spec.int_reserve_read_back(value)
+            if got != want:
+                env.error(f"INT_RESERVE reads {got} after a write of {value:#x}, expected {want}")
+        await env.finish("int_reserve_zero_reads_back_one")
+
+
+# MINIMUM OVER CAPACITY
+@pyuvm.test()
+class test_flip_with_minimum_over_capacity(ReserveTest):
+    """QUOTA_MIN_0 written TRACKERS, more than the lanes can be given beside
+    the writeback reserves. Host 0 holds line 63 of a page shared, sends
+    FLIP_THRESHOLD atomics to it and then reads its other lines. The flip
+    must still get its internal entries, invalidate the line and write the
+    table, and every request is answered."""
+
+    watchdog_cycles = 200_000
+
+    async def scenario(self, env):
+        await env.registers.write(spec.REG_QUOTA_MIN_0, env.trackers)
+        watch = await place_table(env)
+        page = Page(env, MINIMUM_PAGE, shared=False)
+        await take_held_line(env, page)
+        mark = len(env.host[0].snoops)
+
+        threshold = watch.bias.threshold
+        atomics = []
+        for offset in range(threshold):
+            request = traffic.atomic(env, 0, page.line_index(offset), spec.AMO_ADD, 1, 0, offset + 1)
+            env.send(request)
+            atomics.append(request)
+        if not await wait_done(env, lambda: atomics[-1].commit_cycle >= 0, response_bound(env, 0), "the atomics"):
+            env.check()
+        reads = []
+        for offset in MINIMUM_READS:
+            request = traffic.read(env, 0, page.line_index(offset))
+            env.send(request)
+            reads.append(request)
+        requests = atomics + reads
+        limit = response_bound(env, 1) + 4 * len(requests)
+        answered = await wait_done(env, lambda: all(r.response_cycle >= 0 for r in requests), limit,
+                                   f"{threshold} atomics and {len(reads)} reads of host 0")
+
+        inv, flip = check_flip(env, watch, page, mark)
+        waited = 0
+        if flip is not None:
+            waited = sum(1 for request in reads if request.response_cycle > flip.cycle)
+        env.log.info("INV to h0 at cycle %s, table write at cycle %s, %d of %d reads answered after it",
+                     None if inv is None else inv.cycle, None if flip is None else flip.cycle, waited, len(reads))
+        if not answered:
+            env.check()
+        await settle(env)
+        await watch.check(flips=1)
+        await env.finish("flip_with_minimum_over_capacity")
+
+
+# VICTIM RECALL
+@pyuvm.test()
+class test_recall_with_minimum_over_capacity(ReserveTest):
+    """QUOTA_MIN_0 written TRACKERS. Host 0 fills one filter set and reads a
+    17th line of it, whose pass needs a victim recall. The recall must get
+    its internal entry, and the read is answered with GrantS."""
+
+    watchdog_cycles = 100_000
+    start_options = {}
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        await env.registers.write(spec.REG_QUOTA_MIN_0, env.trackers)
+        agent = env.host[0]
+        indices = [RECALL_BASE + way * env.filter_sets for way in range(spec.FILTER_WAYS + 1)]
+        fills = [agent.read_shared(env.host_address(0, index)) for index in indices[:-1]]
+        if not await wait_done(env, lambda: all(r.response_cycle >= 0 for r in fills),
+                               response_bound(env, 0) + 4 * len(fills), "the reads that fill the set"):
+            env.check()
+        await env.wait_quiet()
+        held = {agent.dpa_line(env.host_address(0, index)) for index in indices[:-1]}
+        for line in held:
+            if agent.state(line) != "S":
+                env.error(f"h0 holds line {line:#x} in {agent.state(line)} after its RD_S")
+
+        mark = len(agent.snoops)
+        newcomer = agent.read_shared(env.host_address(0, indices[-1]))
+        answered = await wait_done(env, lambda: newcomer.response_cycle >= 0, response_bound(env, 0),
+                                   "the read that needs a victim recall")
+        recalls = [snoop for snoop in agent.snoops[mark:] if snoop.opcode == spec.SNP_INV and snoop.line in held]
+        if not recalls:
+            env.error("h0 took no INV of a line of the full set, so no victim recall ran")
+        line = agent.dpa_line(newcomer.addr)
+        if agent.state(line) != "S":
+            env.error(f"h0 holds line {line:#x} in {agent.state(line)} after its RD_S")
+        if not answered:
+            env.check()
+        env.log.info("read answered %d cycles after acceptance, %d recall INV",
+                     newcomer.response_cycle - newcomer.accept_cycle, len(recalls))
+        await env.wait_quiet()
+        await env.finish("recall_with_minimum_over_capacity")
