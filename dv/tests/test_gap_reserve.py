@@ -18,7 +18,7 @@ MINIMUM_PAGE = 0x080
 HELD_OFFSET = 63
 FLIP_ATOMICS = 2
 EXTRA_READS = 16  # lane 1 reads beyond TRACKERS
-MINIMUM_READS = range(16, 63)  # host 0 reads lines that its atomics leave alone
+MINIMUM_READS = range(16, 63)  # lines that the atomics leave alone
 SETTLE_CYCLES = 256
 
 # Victim recall
@@ -55,24 +55,27 @@ def response_bound(env, predecessors):
             + spec.BOUND_SNOOP_TIMEOUTS * env.model.snoop_timeout + spec.BOUND_SNOOP_EXTRA)
 
 
-class LaneReads:
-    """Reads of a page on lane 1, all queued at once: host 1 reads in 2H and
-    accelerator read bursts of up to a page in 1H."""
+class PageReads:
+    """Reads of a page on one lane, all queued at once. Lane 0 is host 0, and
+    lane 1 is host 1 in 2H and the accelerator in 1H, which reads each run of
+    consecutive lines as one burst."""
 
-    def __init__(self, env, page, count):
+    def __init__(self, env, page, offsets, lane):
         self.env = env
         self.requests = []
         self.transfers = []
-        if env.has_accel:
-            first = page.line(0)
-            left = count
-            while left:
-                beats = min(left, LINES_PER_PAGE)
-                self.transfers.append(env.accel.read(first * LINE_BYTES, beats))
-                left -= beats
+        if lane == 1 and env.has_accel:
+            runs = []
+            for offset in offsets:
+                if runs and offset == runs[-1][0] + runs[-1][1]:
+                    runs[-1][1] += 1
+                else:
+                    runs.append([offset, 1])
+            for first, beats in runs:
+                self.transfers.append(env.accel.read(page.line(first) * LINE_BYTES, beats))
         else:
-            for index in range(count):
-                request = traffic.read(env, 1, page.line_index(index % LINES_PER_PAGE), shared=True)
+            for offset in offsets:
+                request = traffic.read(env, lane, page.line_index(offset), shared=page.shared)
                 env.send(request)
                 self.requests.append(request)
 
@@ -103,7 +106,7 @@ async def wait_done(env, finished, limit, what):
         await RisingEdge(env.dut.clk)
     env.error(f"{what}: not done after {env.cycle - start} cycles")
     for request in list(env.scoreboard.pending.values())[:8]:
-        env.error(f"still waiting: {request.describe()} accepted at {request.accept_cycle}")
+        env.error(f"still waiting: {request.describe()}")
     return False
 
 
@@ -154,7 +157,7 @@ def check_flip(env, watch, page, mark):
         env.error(f"h0 took no INV of line {line:#x}, which it held when page {page.dpa_page:#x} flipped")
     if flip is None:
         env.error(f"no table write flipped page {page.dpa_page:#x} to device bias")
-    if env.host[0].state(line) != "I":
+    if flip is not None and env.host[0].state(line) != "I":
         env.error(f"h0 still holds line {line:#x} after the flip")
     return inv, flip
 
@@ -193,7 +196,7 @@ class test_flip_with_no_internal_reserve(ReserveTest):
         if not await wait_done(env, lambda: atomics[-1].commit_cycle >= 0, response_bound(env, 0), "the atomics"):
             env.check()
         count = env.trackers + EXTRA_READS
-        reads = LaneReads(env, page, count)
+        reads = PageReads(env, page, [index % LINES_PER_PAGE for index in range(count)], lane=1)
 
         # PEAK OF READS HELD BEFORE THE TABLE WRITE
         peak = {"held": 0, "cycle": env.cycle}
@@ -252,52 +255,64 @@ class test_int_reserve_zero_reads_back_one(ReserveTest):
 
 
 # MINIMUM OVER CAPACITY
-@pyuvm.test()
-class test_flip_with_minimum_over_capacity(ReserveTest):
+class MinimumTest(ReserveTest):
     """QUOTA_MIN_0 written TRACKERS, more than the lanes can be given beside
     the writeback reserves. Host 0 holds line 63 of a page shared, sends
-    FLIP_THRESHOLD atomics to it and then reads its other lines. The flip
-    must still get its internal entries, invalidate the line and write the
-    table, and every request is answered."""
+    FLIP_THRESHOLD atomics to it, and then the reading lane reads the page's
+    other lines. The flip must still get its internal entries, invalidate the
+    line and write the table, and every request is answered."""
 
     watchdog_cycles = 200_000
+    reader = 0
 
     async def scenario(self, env):
         await env.registers.write(spec.REG_QUOTA_MIN_0, env.trackers)
         watch = await place_table(env)
-        page = Page(env, MINIMUM_PAGE, shared=False)
+        page = Page(env, MINIMUM_PAGE, shared=env.two_hosts and self.reader == 1)
         await take_held_line(env, page)
         mark = len(env.host[0].snoops)
 
         threshold = watch.bias.threshold
         atomics = []
         for offset in range(threshold):
-            request = traffic.atomic(env, 0, page.line_index(offset), spec.AMO_ADD, 1, 0, offset + 1)
+            request = traffic.atomic(env, 0, page.line_index(offset), spec.AMO_ADD, 1, 0, offset + 1,
+                                     shared=page.shared)
             env.send(request)
             atomics.append(request)
         if not await wait_done(env, lambda: atomics[-1].commit_cycle >= 0, response_bound(env, 0), "the atomics"):
             env.check()
-        reads = []
-        for offset in MINIMUM_READS:
-            request = traffic.read(env, 0, page.line_index(offset))
-            env.send(request)
-            reads.append(request)
-        requests = atomics + reads
-        limit = response_bound(env, 1) + 4 * len(requests)
-        answered = await wait_done(env, lambda: all(r.response_cycle >= 0 for r in requests), limit,
-                                   f"{threshold} atomics and {len(reads)} reads of host 0")
+        reads = PageReads(env, page, MINIMUM_READS, lane=self.reader)
+        count = len(MINIMUM_READS)
+        limit = response_bound(env, 1) + 4 * (count + threshold)
+        answered = await wait_done(env, lambda: reads.done() and all(r.response_cycle >= 0 for r in atomics),
+                                   limit, f"{threshold} atomics and {count} reads on lane {self.reader}")
 
         inv, flip = check_flip(env, watch, page, mark)
         waited = 0
         if flip is not None:
-            waited = sum(1 for request in reads if request.response_cycle > flip.cycle)
-        env.log.info("INV to h0 at cycle %s, table write at cycle %s, %d of %d reads answered after it",
-                     None if inv is None else inv.cycle, None if flip is None else flip.cycle, waited, len(reads))
+            waited = sum(1 for request in reads.allocated() if request.response_cycle > flip.cycle)
+        env.log.info("INV to h0 at cycle %s, table write at cycle %s, %d of %d reads on lane %d allocated, "
+                     "%d answered after the table write", None if inv is None else inv.cycle,
+                     None if flip is None else flip.cycle, len(reads.allocated()), count, self.reader, waited)
         if not answered:
             env.check()
         await settle(env)
         await watch.check(flips=1)
-        await env.finish("flip_with_minimum_over_capacity")
+        await env.finish(type(self).__name__.removeprefix("test_"))
+
+
+@pyuvm.test()
+class test_flip_with_minimum_over_capacity(MinimumTest):
+    """Host 0 reads the page behind its own flip."""
+
+    reader = 0
+
+
+@pyuvm.test()
+class test_flip_with_minimum_over_capacity_other_lane(MinimumTest):
+    """Lane 1 reads the page behind host 0's flip."""
+
+    reader = 1
 
 
 # VICTIM RECALL
@@ -332,11 +347,11 @@ class test_recall_with_minimum_over_capacity(ReserveTest):
         recalls = [snoop for snoop in agent.snoops[mark:] if snoop.opcode == spec.SNP_INV and snoop.line in held]
         if not recalls:
             env.error("h0 took no INV of a line of the full set, so no victim recall ran")
+        if not answered:
+            env.check()
         line = agent.dpa_line(newcomer.addr)
         if agent.state(line) != "S":
             env.error(f"h0 holds line {line:#x} in {agent.state(line)} after its RD_S")
-        if not answered:
-            env.check()
         env.log.info("read answered %d cycles after acceptance, %d recall INV",
                      newcomer.response_cycle - newcomer.accept_cycle, len(recalls))
         await env.wait_quiet()
