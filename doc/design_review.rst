@@ -13,7 +13,7 @@ covers the case. Every test named there runs in CI (``make test``).
 Later findings are in the same table. B1 to B4 come from a review of the
 registered bias answer (one added cycle between the bias cache and the
 tracker's link stage), made before its RTL was written by a reader who had only
-the specification and a one-page note of the stage. G1 to G20 are gaps found in
+the specification and a one-page note of the stage. G1 to G22 are gaps found in
 the built design by tests and probes.
 
 .. list-table::
@@ -303,10 +303,12 @@ the built design by tests and probes.
        lane, so host 1 got 24 of its 32 while host 0 forced recalls.
      - Medium
      - Recalls, flip invalidations and flip probes come from a pool of
-       TRACKERS/16 entries outside every lane's minimum.
+       TRACKERS/16 entries outside every lane's minimum. Up to
+       ``INT_RESERVE`` of them use the entries that the lanes leave free for
+       the reserve, which lie outside the minimums whenever these fit (G21).
      - ``test_gap_isolation.test_recalls_keep_quota_min`` (2H), which fails
        when the internal entries' room leaves out the lanes' minimums, and
-       the tracker checker's ``internal_beside_minimums``.
+       the tracker checker's ``internal_in_reserve_or_beside_minimums``.
    * - G5
      - Every bias waiter resolve, probe and recall took lane 1's allocation
        slot, so host 0's flips held host 1 or the accelerator near 0.71 a
@@ -541,3 +543,26 @@ the built design by tests and probes.
        every register from a random value and checks the ports, the
        registers and the idle state up to a first read and write. It cannot
        see an unknown select of equal arms (Known issues).
+   * - G21
+     - With ``INT_RESERVE`` at 0, or a lane's ``QUOTA_MIN`` above what the
+       reserves leave, no internal entry could be allocated, so a flip that
+       had to invalidate a held line, or a victim recall, waited for ever
+       behind requests that held every entry and waited on it.
+     - High
+     - ``INT_RESERVE`` reads 1 after a write of 0, and an internal entry
+       within ``INT_RESERVE`` takes an entry that the lanes leave free for
+       it even where a lane lacks it for its minimum. The rule is in the
+       Ordering section of the specification. A lane is still held off by
+       the other lane's minimum in the same settings (Known issues).
+     - ``test_gap_reserve`` (four tests, both builds, at full size and 64
+       trackers), which failed before the change, the register checker's
+       ``assert_reserve_nonzero`` and the tracker checker's
+       ``internal_in_reserve_or_beside_minimums``.
+   * - G22
+     - Event 2 counted every atomic issued to the atomic unit, also those
+       whose line was poisoned, which execute nothing.
+     - Low
+     - Event 2 counts the atomic unit's completions that return no poison,
+       for host and accelerator atomics alike.
+     - ``test_gap_events`` (three tests, both builds), which failed before
+       the change, against the reference model's count of executed atomics.
