@@ -551,12 +551,16 @@ the built design by tests and probes.
      - High
      - ``INT_RESERVE`` reads 1 after a write of 0, and an internal entry
        within ``INT_RESERVE`` takes an entry that the lanes leave free for
-       it even where a lane lacks it for its minimum. The rule is in the
-       Ordering section of the specification. A lane is still held off by
-       the other lane's minimum in the same settings (Known issues).
-     - ``test_gap_reserve`` (four tests, both builds, at full size and 64
-       trackers), which failed before the change, the register checker's
-       ``assert_reserve_nonzero`` and the tracker checker's
+       it even where a lane lacks it for its minimum. The same settings
+       held a lane off for good, so a lane that holds no entry may now take
+       one that the other lane lacks for its minimum, and ``QUOTA_MAX``
+       reads 1 after a write of 0. The rules are in the Ordering section of
+       the specification, and the bound of a lane held to few entries under
+       Response bound.
+     - ``test_gap_reserve`` (six tests, both builds, at full size and 64
+       trackers), whose flip and recall tests failed before the change, the
+       register checker's ``assert_reserve_nonzero`` and
+       ``assert_quota_max_nonzero``, and the tracker checker's
        ``internal_in_reserve_or_beside_minimums``.
    * - G22
      - Event 2 counted every atomic issued to the atomic unit, also those

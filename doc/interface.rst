@@ -415,10 +415,14 @@ monitor.
   of ``INT_RESERVE`` (``INT_RESERVE`` less the internal entries held). A lane
   at its quota stalls only itself.
 - A lane whose count is at or above its own ``QUOTA_MIN`` also leaves free as
-  many entries as the other lane lacks to reach its ``QUOTA_MIN``. A lane
-  below its own minimum may take those entries. Entries a lane already holds
-  count against its minimum, and the minimums are guaranteed only while their
-  sum, ``INT_RESERVE`` and the writeback reserves fit in ``TRACKERS``.
+  many entries as the other lane lacks to reach its ``QUOTA_MIN``, unless it
+  holds no entry. A lane below its own minimum, or holding no entry, may take
+  those entries. Entries a lane already holds count against its minimum, and
+  the minimums are guaranteed only while their sum, ``INT_RESERVE`` and the
+  writeback reserves fit in ``TRACKERS``, less the one entry that the other
+  lane may hold while it holds no other.
+- ``QUOTA_MAX`` is at least 1. With the rule above, every lane can always
+  hold an entry, whatever the quota and reserve registers hold.
 - Victim recalls, flip invalidations and flip probes are internal entries.
   They come from a pool of at most ``TRACKERS`` / 16 entries held at once (16
   at full size, 4 below 64 entries). While fewer than ``INT_RESERVE`` internal
@@ -1056,8 +1060,8 @@ Resources
    :header: "Address", "Name", "Bits", "Access", "Reset", "Meaning"
    :widths: 8 18 8 6 10 40
 
-   "0x060", "``QUOTA_MAX_0``", "8:0", "RW", "``TRACKERS``", "most entries lane 0 may hold"
-   "0x064", "``QUOTA_MAX_1``", "8:0", "RW", "``TRACKERS``", "most entries lane 1 may hold"
+   "0x060", "``QUOTA_MAX_0``", "8:0", "RW", "``TRACKERS``", "most entries lane 0 may hold, at least 1"
+   "0x064", "``QUOTA_MAX_1``", "8:0", "RW", "``TRACKERS``", "most entries lane 1 may hold, at least 1"
    "0x068", "``QUOTA_MIN_0``", "8:0", "RW", "0", "entries kept for lane 0"
    "0x06C", "``QUOTA_MIN_1``", "8:0", "RW", "0", "entries kept for lane 1"
    "0x070", "``INT_RESERVE``", "8:0", "RW", "8", "entries kept for internal work, at least 1"
@@ -1079,7 +1083,8 @@ table, 32 tags per host in the 2H build and 64 in the 1H build. A write
 whose bits 7:0 hold a larger value is clamped to that depth, and the register
 reads back the clamped value.
 
-A write of 0 to ``INT_RESERVE`` is stored as 1, and the register reads back 1.
+A write of 0 to ``INT_RESERVE``, ``QUOTA_MAX_0`` or ``QUOTA_MAX_1`` is stored
+as 1, and the register reads back 1.
 
 Error log and counters
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1296,7 +1301,10 @@ a response or a memory transaction back.
 A lane whose ``QUOTA_MAX`` is below ``TRACKERS`` / 4 also makes a request
 wait behind earlier requests of its host to other lines. For a request of
 such a lane, each request of the same host that was accepted before it and
-is still unanswered at its handshake adds 200 cycles to the bound.
+is still unanswered at its handshake adds 200 cycles to the bound. The same
+holds for a lane that the other lane's ``QUOTA_MIN`` leaves fewer than
+``TRACKERS`` / 4 entries, down to the single entry of a lane that holds no
+other.
 
 While a ``BIAS_CLEAR`` runs, requests that need the bias of a page wait for
 it (about 16,800 cycles for a 1 MB table). The bound of such a request counts

@@ -342,7 +342,8 @@ seed 1 on the committed table, recorded in its status column.
   killed. m21 and m33 are killed by an error of the bench itself, on an
   unknown value at an output (m21) and on a done for a set invalidation
   context that the model does not hold (m33).
-* The clamp of ``INT_RESERVE`` moved m09 by one line with its text. It was
+* The clamps of ``INT_RESERVE`` and ``QUOTA_MAX`` moved m09 by two lines with
+  its text. It was
   relocated with ``run.py --check --relocate`` and run again with
   ``run.py --ids`` (seed 1), and it is killed by
   ``test_bad_input.test_error_log_sticky``.

@@ -184,8 +184,9 @@ Tests
    "``test_gap_reserve``", "``test_flip_with_no_internal_reserve``", "1H, 2H", "with ``INT_RESERVE`` written 0 and ``FLIP_THRESHOLD`` 2, host 0 holds line 63 of a page shared and two atomics flip the page to device bias. Lane 1 (the accelerator in 1H, host 1 in 2H) then reads the page ``TRACKERS`` + 16 times as fast as its port takes them, so that the waiters of the page lock ask for every entry. Host 0 takes the ``INV`` of its line, the table is written, reads allocated before the ``INV`` wait for the table write, and every request is answered within the response bound"
    "", "``test_int_reserve_zero_reads_back_one``", "1H, 2H", "``INT_RESERVE`` written 0, or with bits 8:0 clear, reads back 1. Writes of 1, 8, 255 and 511, and of values with bits above 8 set, read back bits 8:0"
    "", "``test_flip_with_minimum_over_capacity``", "1H, 2H", "with ``QUOTA_MIN_0`` written ``TRACKERS``, host 0 holds line 63 of a page shared, sends ``FLIP_THRESHOLD`` atomics to the page and then reads 47 of its other lines. The flip invalidates the line and writes the table, and every request is answered within the response bound"
-   "", "``test_flip_with_minimum_over_capacity_other_lane``", "1H, 2H", "the same with lane 1 reading the 47 lines, as one accelerator burst in 1H and from host 1 through the shared window in 2H"
+   "", "``test_flip_with_minimum_over_capacity_other_lane``", "1H, 2H", "the same with lane 1 reading the 47 lines, as one accelerator burst in 1H and from host 1 through the shared window in 2H. Lane 0's minimum leaves lane 1 one entry at a time, so the bound adds 200 cycles per earlier read of the lane"
    "", "``test_recall_with_minimum_over_capacity``", "1H, 2H", "with ``QUOTA_MIN_0`` written ``TRACKERS``, host 0 fills a filter set with 16 lines shared and reads a 17th line of the set. A victim recall snoops host 0, and the read is answered with ``GrantS`` within the response bound"
+   "", "``test_lane_runs_with_quota_max_zero``", "1H, 2H", "``QUOTA_MAX_1`` written 0 reads back 1, and 16 lane 1 reads of a page are all answered within the response bound with 200 cycles per earlier read, each allocated at least the memory latency after the one before"
 
 The tests that need bigger runs than CI allows take their sizes from module
 constants. The directed protocol cases in ``dv/tests/cases`` were drawn from

@@ -17,6 +17,7 @@ BOUND_BASE = 2000
 BOUND_PER_PREDECESSOR = 128
 BOUND_SNOOP_TIMEOUTS = 2
 BOUND_SNOOP_EXTRA = 256
+BOUND_PER_QUEUED = 200  # per earlier unanswered request of the host, for a lane held below TRACKERS / 4
 
 # SNOOPS AND FILTER
 SNOOP_TAGS = 256

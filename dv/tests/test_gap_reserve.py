@@ -24,6 +24,10 @@ SETTLE_CYCLES = 256
 # Victim recall
 RECALL_BASE = 0x100
 
+# Lane 1 at a QUOTA_MAX of 1
+QUOTA_PAGE = 0x0C0
+QUOTA_READS = range(0, 16)
+
 INT_RESERVE_WRITES = (0, 1, 8, 255, 511, 0x200, 0xFFFF_FE05, 0xFFFF_FFFF)
 
 
@@ -284,6 +288,13 @@ class MinimumTest(ReserveTest):
         reads = PageReads(env, page, MINIMUM_READS, lane=self.reader)
         count = len(MINIMUM_READS)
         limit = response_bound(env, 1) + 4 * (count + threshold)
+        if self.reader == 1:
+            # Lane 0's minimum leaves lane 1 one entry at a time, so each read
+            # also waits for the reads of its lane ahead of it. The accelerator
+            # sends a burst only once all its lines have landed.
+            limit += spec.BOUND_PER_QUEUED * count
+            if env.has_accel:
+                env.accel.progress_limit = max(env.accel.progress_limit, limit)
         answered = await wait_done(env, lambda: reads.done() and all(r.response_cycle >= 0 for r in atomics),
                                    limit, f"{threshold} atomics and {count} reads on lane {self.reader}")
 
@@ -356,3 +367,48 @@ class test_recall_with_minimum_over_capacity(ReserveTest):
                      newcomer.response_cycle - newcomer.accept_cycle, len(recalls))
         await env.wait_quiet()
         await env.finish("recall_with_minimum_over_capacity")
+
+
+# QUOTA_MAX OF 0
+@pyuvm.test()
+class test_lane_runs_with_quota_max_zero(ReserveTest):
+    """QUOTA_MAX_1 written 0 reads back 1, and lane 1 keeps going one entry at
+    a time: 16 reads of a page are all answered, each allocated only after
+    the one before it could have had its memory read."""
+
+    watchdog_cycles = 100_000
+    start_options = {}
+    coherent = False
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        await env.registers.write(spec.REG_QUOTA_MAX_1, 0)
+        got = await env.registers.read(spec.REG_QUOTA_MAX_1)
+        if got != 1:
+            env.error(f"QUOTA_MAX_1 reads {got} after a write of 0, expected 1")
+
+        page = Page(env, QUOTA_PAGE, shared=env.two_hosts)
+        limit = response_bound(env, 0) + spec.BOUND_PER_QUEUED * len(QUOTA_READS)
+        if env.has_accel:
+            env.accel.progress_limit = max(env.accel.progress_limit, limit)
+        reads = PageReads(env, page, QUOTA_READS, lane=1)
+        start = env.cycle
+        while not reads.done() and not env.errors and env.cycle - start < limit:
+            await RisingEdge(env.dut.clk)
+        if not reads.done():
+            env.error(f"{len(reads.allocated())} of {len(QUOTA_READS)} lane 1 reads allocated and not all "
+                      f"answered after {env.cycle - start} cycles")
+
+        # A single entry retires no sooner than its memory read returns
+        commits = sorted(request.commit_cycle for request in reads.allocated())
+        gaps = [later - earlier for earlier, later in zip(commits, commits[1:])]
+        if len(commits) != len(QUOTA_READS):
+            env.error(f"{len(commits)} of {len(QUOTA_READS)} lane 1 reads allocated")
+        elif min(gaps) < spec.MEMORY_LATENCY:
+            env.error(f"lane 1 reads allocated {min(gaps)} cycles apart with QUOTA_MAX_1 at 1, "
+                      f"less than the memory latency of {spec.MEMORY_LATENCY}")
+        env.log.info("QUOTA_MAX_1 at 1: %d lane 1 reads answered in %d cycles, allocations at least %s cycles apart",
+                     len(commits), env.cycle - start, min(gaps) if gaps else None)
+        await env.registers.write(spec.REG_QUOTA_MAX_1, env.trackers)
+        await env.wait_quiet()
+        await env.finish("lane_runs_with_quota_max_zero")

@@ -705,7 +705,7 @@ class RegisterTest(BenchBaseTest):
 # TESTS
 
 # QUARANTINE is clamped to the depth of the build's quarantine table, and
-# INT_RESERVE reads 1 after a write of 0
+# INT_RESERVE and QUOTA_MAX read 1 after a write of 0
 QUARANTINE_DEPTH = {"1h": 64, "2h": 32}
 
 
@@ -713,7 +713,7 @@ def read_back(register, value, build):
     field = value & register.bits
     if register.name == "QUARANTINE":
         return min(field, QUARANTINE_DEPTH[build])
-    if register.name == "INT_RESERVE":
+    if register.name in ("INT_RESERVE", "QUOTA_MAX_0", "QUOTA_MAX_1"):
         return max(field, 1)
     return field
 

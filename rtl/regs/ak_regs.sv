@@ -94,7 +94,8 @@ module ak_regs
   localparam logic [EntryWidth:0] QuotaReset = (EntryWidth + 1)'(TRACKERS);
   localparam logic [7:0] QuarantineMax = 8'(MaxSnoops / HOSTS);  // quarantine entries per host
   localparam logic [EntryWidth:0] ReserveReset = (EntryWidth + 1)'(8);
-  localparam logic [EntryWidth:0] ReserveMin = (EntryWidth + 1)'(1);  // internal work always has an entry
+  localparam logic [EntryWidth:0] ReserveFloor = (EntryWidth + 1)'(1);  // internal work always has an entry
+  localparam logic [EntryWidth:0] QuotaMaxFloor = (EntryWidth + 1)'(1);  // no lane is shut off
 
   // IRQ STATUS BITS
   localparam int unsigned IrqErrorLogged = 0;
@@ -312,11 +313,11 @@ module ak_regs
         unique case (word_addr)
           AddrCtrl: enable_q <= pwdata[0];
           AddrIrqEnable: irq_enable_q <= pwdata[NumIrqBits-1:0];
-          AddrQuotaMax0: quota_max_q[0] <= pwdata[EntryWidth:0];
-          AddrQuotaMax1: quota_max_q[1] <= pwdata[EntryWidth:0];
+          AddrQuotaMax0: quota_max_q[0] <= (pwdata[EntryWidth:0] == '0) ? QuotaMaxFloor : pwdata[EntryWidth:0];
+          AddrQuotaMax1: quota_max_q[1] <= (pwdata[EntryWidth:0] == '0) ? QuotaMaxFloor : pwdata[EntryWidth:0];
           AddrQuotaMin0: quota_min_q[0] <= pwdata[EntryWidth:0];
           AddrQuotaMin1: quota_min_q[1] <= pwdata[EntryWidth:0];
-          AddrIntReserve: reserve_q <= (pwdata[EntryWidth:0] == '0) ? ReserveMin : pwdata[EntryWidth:0];
+          AddrIntReserve: reserve_q <= (pwdata[EntryWidth:0] == '0) ? ReserveFloor : pwdata[EntryWidth:0];
           AddrSnoopTimeout: snoop_timeout_q <= pwdata[23:0];
           AddrQuarantine: quarantine_q <= (pwdata[7:0] > QuarantineMax) ? QuarantineMax : pwdata[7:0];
           AddrFlipThreshold: flip_threshold_q <= pwdata[7:0];

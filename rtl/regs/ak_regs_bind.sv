@@ -22,5 +22,6 @@ bind ak_regs ak_regs_chk #(
     .event_clear (event_clear_q),
     .event_count (event_count_q),
     .quarantine  (quarantine_q),
-    .reserve     (reserve_q)
+    .reserve     (reserve_q),
+    .quota_max   (quota_max_q)
 );

@@ -27,7 +27,8 @@ module ak_regs_chk
     input logic        [NumEvents-1:0][31:0] event_count,
 
     input logic [7:0]          quarantine,
-    input logic [EntryWidth:0] reserve
+    input logic [EntryWidth:0] reserve,
+    input logic [NumHosts-1:0][EntryWidth:0] quota_max
 );
 
   localparam int unsigned IrqSnoopTimeout = 2;
@@ -133,6 +134,11 @@ module ak_regs_chk
 
   assert_reserve_nonzero :
   assert property (p_reserve_nonzero);
+
+  for (genvar lane = 0; lane < NumHosts; lane++) begin : g_quota
+    assert_quota_max_nonzero :
+    assert property (@(posedge clk) disable iff (!rst_n) quota_max[lane] != '0);
+  end
 
   property p_irq_matches;
     @(posedge clk) disable iff (!rst_n) irq == (|(irq_status_q & irq_enable_q));

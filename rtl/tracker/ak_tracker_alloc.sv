@@ -212,6 +212,7 @@ module ak_tracker_alloc
   logic                internal_room_q;
 
   logic [NumLanes-1:0][Steps-1:0] none_left_at;
+  logic [Steps-1:0]               none_general_at;
   logic [Steps-1:0]               one_left_at;
   logic [Steps-1:0]               internal_ample_at;
   logic [Steps-1:0]               internal_last_at;
@@ -227,6 +228,7 @@ module ak_tracker_alloc
       for (int lane = 0; lane < NumLanes; lane++) begin
         none_left_at[lane][step] = $signed(general - lacking[NumLanes-1-lane]) <= $signed(taken);
       end
+      none_general_at[step]   = $signed(general) <= $signed(taken);
       one_left_at[step]       = general == taken + SignedWidth'(2);
       internal_ample_at[step] = $signed(beside_minimums) >= $signed(taken + SignedWidth'(3));
       internal_last_at[step]  = beside_minimums == taken + SignedWidth'(2);
@@ -267,7 +269,13 @@ module ak_tracker_alloc
       for (int lane = 0; lane < NumLanes; lane++) begin
         logic [StepWidth-1:0] other_filled;
         other_filled = StepWidth'(request_fire[NumLanes-1-lane] && below_min[NumLanes-1-lane]);
-        none_left[lane] = none_left_at[lane][general_taken+StepWidth'(1)-other_filled];
+        // A lane that holds no entry may take one that the other lane lacks
+        // for its QUOTA_MIN, so no setting of the minimums stops a lane.
+        if (lane_base[lane] == '0 && !request_fire[lane]) begin
+          none_left[lane] = none_general_at[general_taken+StepWidth'(1)];
+        end else begin
+          none_left[lane] = none_left_at[lane][general_taken+StepWidth'(1)-other_filled];
+        end
         lane_room[lane] = lane_room_at[lane][request_fire[lane]];
         lane_count_q[lane] <= lane_base[lane] + CountWidth'(request_fire[lane]);
         writeback_count_q[lane] <= writeback_base[lane] + CountWidth'(writeback_fire[lane]);

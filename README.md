@@ -215,15 +215,6 @@ only compute parameters.
   (`doc/implementation.rst`, Reset of control registers and Lane 1 slot
   wait). In the whole design the tracker's groups fail by 145.4 ps at worst
   (2H) and 60.6 ps (1H).
-- `test_gap_reserve.test_flip_with_minimum_over_capacity_other_lane`: with
-  `QUOTA_MIN_0` at `TRACKERS`, lane 1 must leave free every entry that lane 0
-  lacks to reach its minimum, as the specification's allocation rule says, so
-  lane 1's requests are never allocated while lane 0 holds fewer. With lane
-  0 idle the same holds whenever `QUOTA_MIN_0` is at least `TRACKERS` less
-  the writeback reserves and `INT_RESERVE` (184 at full size), and for a
-  lane whose `QUOTA_MAX` is 0. Host 1's accepted requests then miss the
-  response bound of the requirements, and the accelerator port stops taking
-  bursts.
 - The layout target (`make pnr`), the equivalence check of a routed netlist
   and the gate-level checks are not written.
 - The unit benches (`dv/unit`) still start their clocks high and drive
