@@ -728,29 +728,57 @@ staged set (-104.2 ps at worst), host 1's ingress routing from the tracker's rou
 154.7 ps, and the tracker's CAM and internal request registers and the bias unit's staged page
 from the accelerator's fill queue count by up to 60.6 ps.
 
-Internal reserve and atomic event
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Internal reserve, lane floor and atomic event
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Internal entries within ``INT_RESERVE`` now pass the lanes' minimums (one more compare and an OR
-into ``internal_room_q`` in ``ak_tracker_alloc``), and event 2 is taken from the atomic unit's
-completion instead of its issue. The tracker on its own after both changes:
+Three changes touched the tracker's allocation and event logic. Internal entries within
+``INT_RESERVE`` pass the lanes' minimums (one more compare and an OR into ``internal_room_q``), a
+lane that holds no entry ignores the other lane's minimum (a select between two registered
+compares of ``none_left_q``), both in ``ak_tracker_alloc``, and event 2 is taken from the atomic
+unit's completion instead of its issue. The tracker on its own after the first and third, then
+after all three:
 
-=====================  ========
-Tracker                After
-=====================  ========
-Cells                  726,694
-Area (um2)             93,850
-Worst slack (ps)       -371.0
-Total negative (ps)    -526,364
-Failing groups         41
-Estimated slack (ps)   -137
-Reset slack (ps)       -291.9
-=====================  ========
+=====================  ========  ========
+Tracker                Reserve   All
+=====================  ========  ========
+Cells                  726,694   726,173
+Area (um2)             93,850    93,845
+Worst slack (ps)       -371.0    -354.2
+Total negative (ps)    -526,364  -433,211
+Failing groups         41        71
+Estimated slack (ps)   -137      -116
+Reset slack (ps)       -291.9    -201.5
+=====================  ========  ========
 
-Neither change lies on a failing path. The worst path now runs from the snoop engine's request
-ready into ``u_pass.snoop_q``, and the 145 ps better worst slack is the redraw described under
-Repeatable figures, not a gain of the change. ``make synth`` of the whole design was not run
-after it.
+None of the changed logic lies on a failing path. The worst paths run from the filter's pass
+ready and result valid into ``u_pass`` and the bias list members, all from input ports of the
+unit. The better worst slack against the -515.9 ps before is the redraw described under
+Repeatable figures, not a gain of the changes.
+
+``make synth`` of the whole design after the first and third change (``SYNTH_THREADS=4``), and
+again after all three, with the simulations of a CI run beside the second:
+
+=====================  ============  ============  ============  ============
+Figure                 2H            1H            2H, all       1H, all
+=====================  ============  ============  ============  ============
+Cells                  1,311,044     1,316,540     1,311,270     1,311,610
+Registers              191,324       210,245       191,324       210,245
+Area (um2)             308,073       311,561       308,007       311,400
+Worst slack (ps)       -176.0        -87.6         -205.7        -182.1
+Total negative (ps)    -75,328       -15,804       -11,193       -33,588
+Failing groups         22            11            14            17
+Estimated slack (ps)   +1            +6            +11           +5
+Run time (CPU, s)      1,102.3       1,062.9       1,012.1       861.8
+=====================  ============  ============  ============  ============
+
+Every run had the clock in reach. In the last 2H run the snoop engine's issue stage fails from its
+request queue count (-205.7 ps, 64 endpoints), then the bias unit's cacheable flag, lock and fill
+registers (-91.1 ps at worst), and the tracker's groups by at most 24.5 ps. In the last 1H run
+the accelerator's write order head fails from its queue count (-182.1 ps), then the bias unit's
+fill offer from the table base (-168.0 ps) and its fill and lock registers from the bias cache's
+staged set, and the tracker's groups by at most 59.5 ps. None of these groups holds changed
+logic, and the worst group moved between the two runs of each build, as under Repeatable
+figures.
 
 Repeatable figures
 ------------------

@@ -108,7 +108,7 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | Egress sends each message once and makes progress within 4 cycles | proved | bounded to depth 12, no failure | `make formal` |
 | Filter keeps at most one exclusive holder per line | proved | complete for one pass | `make formal` |
 | Memory write side's AW-ahead count stays within 10 (mutant m05) | proved | unbounded, proved by k-induction (the count never passes 8) | `make formal` |
-| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -154.7 ps (1H) and -145.4 ps (2H); see Known issues | `make synth` |
+| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -182.1 ps (1H) and -205.7 ps (2H); see Known issues | `make synth` |
 
 Rates are measured over 8,192 cycles with seed 1. `make synth` and `make model` run outside CI. The
 unit figures are in the unit notes, and the synthesis notes in
@@ -195,26 +195,25 @@ only compute parameters.
 ## Known issues
 
 - Neither build meets 400 MHz at the slow corner before placement
-  (`make synth`). The last runs gave -145.4 ps worst and -24.1 ns total
-  negative slack in 28 endpoint groups (2H), and -154.7 ps and -2.1 ns in 8
-  groups (1H). Groups whose RTL did not change moved by more than 100 ps
+  (`make synth`). The last runs gave -205.7 ps worst and -11.2 ns total
+  negative slack in 14 endpoint groups (2H), and -182.1 ps and -33.6 ns in
+  17 groups (1H). Groups whose RTL did not change moved by more than 100 ps
   between runs, mostly through the buffering of nets that reach every entry.
-  The groups that remain are the tracker's resource queue heads from the
-  engine's resolve stage, the bias unit's fill and lock registers from the
-  bias cache's staged set, host 1's ingress routing, the tracker's link and
-  read hold flags from the filter's write stage and, in 1H, the
-  accelerator's read line count and the registers fed by its fill queue
-  count. `doc/implementation.rst` lists the groups of the runs.
+  The worst groups of the last runs are the snoop engine's issue stage from
+  its request queue count (2H), the accelerator's write order head from its
+  queue count (1H), and in both builds the bias unit's fill and lock
+  registers from the bias cache's staged set and the table base.
+  `doc/implementation.rst` lists the groups of the runs.
 - The tracker synthesized on its own misses the figures it had before the
   last changes: -263.8 ps worst slack before the reset of control
   registers, -387.3 ps after it (the best of two tries there, -347.7 ps,
   left the entries' request fields without reset and was not kept), and
   -515.9 ps after lane 1's slot wait was bounded, in two runs that gave the
-  same netlist, and -371.0 ps after internal entries within `INT_RESERVE`
-  were let past the lanes' minimums. Every failing path starts at an input port of the unit
-  (`doc/implementation.rst`, Reset of control registers and Lane 1 slot
-  wait). In the whole design the tracker's groups fail by 145.4 ps at worst
-  (2H) and 60.6 ps (1H).
+  same netlist, and -354.2 ps after the internal reserve, lane floor and
+  atomic event changes. Every failing path starts at an input port of the
+  unit (`doc/implementation.rst`, Reset of control registers, Lane 1 slot
+  wait and Internal reserve, lane floor and atomic event). In the whole design the tracker's groups fail by 24.5 ps at worst
+  (2H) and 59.5 ps (1H).
 - The layout target (`make pnr`), the equivalence check of a routed netlist
   and the gate-level checks are not written.
 - The unit benches (`dv/unit`) still start their clocks high and drive
