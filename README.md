@@ -204,16 +204,11 @@ only compute parameters.
   queue count (1H), and in both builds the bias unit's fill and lock
   registers from the bias cache's staged set and the table base.
   `doc/implementation.rst` lists the groups of the runs.
-- The tracker synthesized on its own misses the figures it had before the
-  last changes: -263.8 ps worst slack before the reset of control
-  registers, -387.3 ps after it (the best of two tries there, -347.7 ps,
-  left the entries' request fields without reset and was not kept), and
-  -515.9 ps after lane 1's slot wait was bounded, in two runs that gave the
-  same netlist, and -354.2 ps after the internal reserve, lane floor and
-  atomic event changes. Every failing path starts at an input port of the
-  unit (`doc/implementation.rst`, Reset of control registers, Lane 1 slot
-  wait and Internal reserve, lane floor and atomic event). In the whole design the tracker's groups fail by 24.5 ps at worst
-  (2H) and 59.5 ps (1H).
+- The tracker synthesized on its own, with the script of `make synth`, has
+  -354.2 ps worst slack. Every failing path starts at an input port of the
+  unit, and in the whole design (`make synth`) the tracker's groups fail by
+  24.5 ps (2H) and 59.5 ps (1H) at worst. `doc/implementation.rst` holds
+  the runs.
 - The layout target (`make pnr`), the equivalence check of a routed netlist
   and the gate-level checks are not written.
 - The unit benches (`dv/unit`) still start their clocks high and drive
