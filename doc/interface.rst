@@ -434,7 +434,9 @@ monitor.
   reserves and the entries that both lanes lack to reach their ``QUOTA_MIN``.
 - ``INT_RESERVE`` is at least 1, so internal work always finds an entry,
   whatever the quota and reserve registers hold, and every flip and victim
-  recall that requests wait on completes. Where the minimums, ``INT_RESERVE``
+  recall that requests wait on completes. It is at most the internal pool,
+  so it never keeps an entry that no internal work can take, and the lanes
+  always have entries beside it and the writeback reserves. Where the minimums, ``INT_RESERVE``
   and the writeback reserves fit in ``TRACKERS``, no internal entry takes an
   entry kept for a lane's minimum.
 - The limits above are checked against counts that see a retirement three
@@ -1064,7 +1066,7 @@ Resources
    "0x064", "``QUOTA_MAX_1``", "8:0", "RW", "``TRACKERS``", "most entries lane 1 may hold, at least 1"
    "0x068", "``QUOTA_MIN_0``", "8:0", "RW", "0", "entries kept for lane 0"
    "0x06C", "``QUOTA_MIN_1``", "8:0", "RW", "0", "entries kept for lane 1"
-   "0x070", "``INT_RESERVE``", "8:0", "RW", "8", "entries kept for internal work, at least 1"
+   "0x070", "``INT_RESERVE``", "8:0", "RW", "8", "entries kept for internal work, 1 to the internal pool"
    "0x080", "``SNOOP_TIMEOUT``", "23:0", "RW", "8192", "snoop timeout in cycles"
    "0x084", "``QUARANTINE``", "7:0", "RW", "16", "timeouts before a silent tag is freed, at most 32 (2H) or 64 (1H)"
    "0x088", "``FLIP_THRESHOLD``", "7:0", "RW", "16", "atomics to a page that flip it"
@@ -1085,6 +1087,12 @@ reads back the clamped value.
 
 A write of 0 to ``INT_RESERVE``, ``QUOTA_MAX_0`` or ``QUOTA_MAX_1`` is stored
 as 1, and the register reads back 1.
+
+The legal range of ``INT_RESERVE`` is 1 to the internal pool, the most
+internal entries held at once: ``TRACKERS`` / 16, and 4 below 64 entries.
+A write whose bits 8:0 hold a larger value is clamped to the pool, and the
+register reads back the clamped value. Where the pool is smaller than 8
+(below 128 entries), the reset value is the pool.
 
 Error log and counters
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -141,16 +141,16 @@ Tests
    "", "``test_fault_after_reset``", "1H", "each host fault alone in the first cycle after reset"
    "``test_isolation``", "``test_ping_pong``", "2H", "eight shared lines pass between the hosts by ``RD_E`` and silent writes, raced by atomics, writes and reads of the other host"
    "", "``test_silent_holder_isolated``", "2H at full size", "host 0 never answers the snoops of four lines it holds. Host 1's requests to them get poison after the timeout, while both hosts' private read and write mixes keep 0.9 messages per cycle"
-   "", "``test_snoop_cap_per_host``", "2H", "host 0 is silent on more lines than its 28 ``INV`` places and holds exactly 28. Host 1's lines are snooped and their requests answered before any of host 0's snoops can time out. The silent lines are 40, or as many as the lanes hold beside host 1's eight requests (32 at 64 trackers)"
-   "", "``test_quota_max``, ``test_quota_min``, ``test_int_reserve``", "2H", "with memory responses held, a lane stops at its ``QUOTA_MAX``, ``QUOTA_MIN`` keeps entries from the other lane, the lanes leave ``INT_RESERVE`` free, and a recall still runs. Quotas are fractions of ``TRACKERS``"
+   "", "``test_snoop_cap_per_host``", "2H", "host 0 is silent on more lines than its 28 ``INV`` places and holds exactly 28. Host 1's lines are snooped and their requests answered before any of host 0's snoops can time out. The silent lines are 40, or as many as the lanes hold beside host 1's eight requests and ``INT_RESERVE`` at its reset (36 at 64 trackers)"
+   "", "``test_quota_max``, ``test_quota_min``, ``test_int_reserve``", "2H", "with memory responses held, a lane stops at its ``QUOTA_MAX``, ``QUOTA_MIN`` keeps entries from the other lane, the lanes leave ``INT_RESERVE`` free (lane 1 takes fewer entries with ``INT_RESERVE`` at the internal pool than at 1, by exactly the difference), and a recall still runs. Quotas are fractions of ``TRACKERS``"
    "", "``test_partitions``", "2H at 64 sets", "with disjoint way masks, host 0's overflowing footprint recalls only its own lines, and shared lines contend only in their own ways"
-   "``test_registers``", "reset values, access kinds, errors, header", "1H, 2H", "the register map against the C header and the block"
+   "``test_registers``", "reset values, access kinds, errors, header", "1H, 2H", "the register map against the C header and the block. ``INT_RESERVE`` resets to 8, or to the internal pool where that is smaller, and reads back clamped to the pool. The header reader takes ``#if`` and ``#elif`` with ``/``, comparisons and the build's ``AK_TRACKERS``, and the header's ``AK_INT_RESERVE_POOL`` must be the pool"
    "``test_page_bias``", "flips both ways, flip racing an eviction, threshold and window, detector full, fill buffers busy, poisoned table read, clear under traffic, R1, S3, S5, R11 and the atomic rates with the table over 64 MB", "1H, 2H", "page bias against the model's table, flips and the three invariants"
    "``test_accel_port``", "reads, writes and every atomic, bursts and ID order, refusals, poison, containment, backpressure, host contention, reset, rates, flip back with atomics in the tracker", "1H", "the accelerator port against the model"
    "``test_gap_coherence``", "``test_poisoned_table_line_written_back``", "1H, 2H", "a table line whose byte says device is read with poison while a host takes lines of the page, is pushed out of the bias cache by 2,048 other table lines and read again. It must have been written back as host bias first, and the device atomic (the accelerator in 1H, host 1 in 2H) snoops the holder"
    "", "``test_stale_writeback_beside_waiting_entry``", "2H", "an atomic waits for its pass behind a set invalidation, host 1 (no longer covered by any snoop) sends a ``WR_EVICT`` of the line, then host 0 writes back. The stale one is discarded and logged, and host 0's data reaches the atomic and memory"
    "", "``test_evict_beside_waiting_entry``", "1H, 2H", "a lane 1 write waits behind an ``RD_S`` of another line of its page, whose bias fill memory holds back, while host 0 evicts the line. The ``EVICT`` is answered, and the write snoops host 0 exactly once, which answers ``RspI``"
-   "``test_gap_isolation``", "``test_recalls_keep_quota_min``", "2H", "with memory held, host 0 reads new lines of 120 one-way sets that hold its dirty lines, so each read needs a recall. Host 1 still gets its ``QUOTA_MIN_1`` of 32 entries"
+   "``test_gap_isolation``", "``test_recalls_keep_quota_min``", "2H", "with memory held, host 0 reads new lines of 120 one-way sets that hold its dirty lines, so each read needs a recall. Host 1 still gets its ``QUOTA_MIN_1`` of 32 entries. Host 0's plain reads are sized from ``INT_RESERVE`` at its reset and the internal pool"
    "", "``test_silent_host_leaves_other_snoops``", "2H", "host 1 never answers, has a set invalidation and every ``INV`` the tracker may send it out and more requests for it waiting, some of them snooping both hosts. Snoops to host 0 alone issue and complete before any of host 1's can time out. Host 1's requests get their entries through ``QUOTA_MIN_1``, and host 0's requests are sized from the entries left to lane 0, so the case holds at 64 trackers"
    "", "``test_set_invalidation_with_cap_nearly_full``", "1H, 2H", "the silent host (host 1 in 2H, host 0 in 1H) holds every ``INV`` the tracker may send it (28 in 2H, 60 in 1H) and eight more requests for it wait. Uncorrectable errors in a set that it holds a line of, and then in three more such sets, each reach it as ``INV_SET`` before any of its ``INV`` can time out, and it never holds more than its ``INV`` limit and four ``INV_SET``. In 2H, host 1's writes and atomics to lines of host 0 snoop host 0 and are answered meanwhile. The log gives the count of outstanding ``INV`` at each ``INV_SET``"
    "", "``test_engine_queue_beyond_four``", "2H", "with ``SNOOP_TIMEOUT`` 60, ``QUARANTINE`` 1 and ``CONTAIN_MASK`` 0, host 1 answers no snoop and loses 254 tags to timeouts. With ``SNOOP_TIMEOUT`` raised to 3,000, two writes of host 0 take host 1's last two tags, and eight writes that snoop host 1 and eight atomics that snoop both hosts then wait in the engine, more than four in each of the two queues (checked on the queue counts). Host 1's writes and atomics to lines that host 0 holds exclusive snoop host 0 and are answered before the first held snoop can time out. The 16 waiting requests time out without a tag and every request is answered within the response bound"
@@ -182,7 +182,7 @@ Tests
    "", "``test_accelerator_atomic_event_skips_poisoned_lines``", "1H", "the same with accelerator atomics of every kind on six lines written with ``WPOISON``, which read 0, and 14 on clean lines with two failing AtomicCompare, which read 14"
    "", "``test_atomic_event_in_mixed_traffic``", "1H, 2H", "480 random requests from every source (host 0 and the accelerator in 1H, both hosts on shared lines in 2H) on eight lines, with atomics, clean and poisoned writes, reads and poisoned operands. ``EVENT_COUNT_2`` must equal the atomics that the model executed on clean lines, and the run must contain both kinds"
    "``test_gap_reserve``", "``test_flip_with_no_internal_reserve``", "1H, 2H", "with ``INT_RESERVE`` written 0 and ``FLIP_THRESHOLD`` 2, host 0 holds line 63 of a page shared and two atomics flip the page to device bias. Lane 1 (the accelerator in 1H, host 1 in 2H) then reads the page ``TRACKERS`` + 16 times as fast as its port takes them, so that the waiters of the page lock ask for every entry. Host 0 takes the ``INV`` of its line, the table is written, reads allocated before the ``INV`` wait for the table write, and every request is answered within the response bound"
-   "", "``test_int_reserve_zero_reads_back_one``", "1H, 2H", "``INT_RESERVE`` written 0, or with bits 8:0 clear, reads back 1. Writes of 1, 8, 255 and 511, and of values with bits above 8 set, read back bits 8:0"
+   "", "``test_int_reserve_zero_reads_back_one``", "1H, 2H", "``INT_RESERVE`` reads its reset (8, or the internal pool where that is smaller), and written 0, or with bits 8:0 clear, reads back 1. Writes of 1, 8, the pool, the pool + 1, 255 and 511, and of values with bits above 8 set, read back bits 8:0 clamped to the pool (``TRACKERS`` / 16, and 4 below 64 entries)"
    "", "``test_flip_with_minimum_over_capacity``", "1H, 2H", "with ``QUOTA_MIN_0`` written ``TRACKERS``, host 0 holds line 63 of a page shared, sends ``FLIP_THRESHOLD`` atomics to the page and then reads 47 of its other lines. The flip invalidates the line and writes the table, and every request is answered within the response bound"
    "", "``test_flip_with_minimum_over_capacity_other_lane``", "1H, 2H", "the same with lane 1 reading the 47 lines, as one accelerator burst in 1H and from host 1 through the shared window in 2H. Lane 0's minimum leaves lane 1 one entry at a time, so the bound adds 200 cycles per earlier read of the lane"
    "", "``test_recall_with_minimum_over_capacity``", "1H, 2H", "with ``QUOTA_MIN_0`` written ``TRACKERS``, host 0 fills a filter set with 16 lines shared and reads a 17th line of the set. A victim recall snoops host 0, and the read is answered with ``GrantS`` within the response bound"

@@ -120,8 +120,20 @@
 #define AK_QUOTA_MIN_1_ENTRIES_SHIFT 0u
 #define AK_QUOTA_MIN_1_ENTRIES_MASK  0x000001FFu
 
+/* INT_RESERVE holds 1 to the internal pool, and resets to 8 or to the pool
+ * where that is smaller. */
+#if AK_TRACKERS >= 64u
+#define AK_INT_RESERVE_POOL (AK_TRACKERS / 16u)
+#else
+#define AK_INT_RESERVE_POOL 4u
+#endif
+
 #define AK_INT_RESERVE_OFFSET        0x070u
+#if AK_INT_RESERVE_POOL < 8u
+#define AK_INT_RESERVE_RESET         AK_INT_RESERVE_POOL
+#else
 #define AK_INT_RESERVE_RESET         0x00000008u
+#endif
 #define AK_INT_RESERVE_ENTRIES_SHIFT 0u
 #define AK_INT_RESERVE_ENTRIES_MASK  0x000001FFu
 

@@ -160,6 +160,11 @@ REG_EVENT_COUNT = 0x200
 REG_EVENT_CLEAR = 0x280
 INT_RESERVE_MASK = 0x1FF
 INT_RESERVE_MIN = 1  # a write of 0 is stored as 1
+INT_RESERVE_RESET = 8  # or the internal pool where that is smaller
+INTERNAL_POOL_SHARE = 16  # TRACKERS / 16 internal entries held at once
+INTERNAL_POOL_SMALL = 4  # the pool below 64 entries
+INTERNAL_POOL_SMALL_BELOW = 64
+WRITEBACK_RESERVE_SHARE = 8  # TRACKERS / 8 entries per host
 ID_VALUE = 0x414B4443
 VERSION_MINOR = 1
 VERSION_MAJOR = 0
@@ -203,7 +208,7 @@ def reset_values(trackers, two_hosts, has_accel):
         REG_QUOTA_MAX_1: trackers,
         REG_QUOTA_MIN_0: 0,
         REG_QUOTA_MIN_1: 0,
-        REG_INT_RESERVE: 8,
+        REG_INT_RESERVE: int_reserve_reset(trackers),
         REG_SNOOP_TIMEOUT: SNOOP_TIMEOUT_RESET,
         REG_QUARANTINE: QUARANTINE_RESET,
         REG_FLIP_THRESHOLD: 16,
@@ -227,9 +232,27 @@ def reset_values(trackers, two_hosts, has_accel):
     return values
 
 
-def int_reserve_read_back(value):
-    """INT_RESERVE after a write: bits 8:0, with 0 stored as 1."""
-    return max(value & INT_RESERVE_MASK, INT_RESERVE_MIN)
+def internal_pool(trackers):
+    """The most internal entries held at once, the top of INT_RESERVE."""
+    if trackers < INTERNAL_POOL_SMALL_BELOW:
+        return INTERNAL_POOL_SMALL
+    return trackers // INTERNAL_POOL_SHARE
+
+
+def int_reserve_reset(trackers):
+    """INT_RESERVE out of reset: 8, or the internal pool where that is smaller."""
+    return min(INT_RESERVE_RESET, internal_pool(trackers))
+
+
+def int_reserve_read_back(value, trackers):
+    """INT_RESERVE after a write: bits 8:0, with 0 stored as 1 and a value
+    above the internal pool clamped to the pool."""
+    return min(max(value & INT_RESERVE_MASK, INT_RESERVE_MIN), internal_pool(trackers))
+
+
+def writeback_reserves(trackers, hosts):
+    """Entries kept for the writebacks of all hosts together."""
+    return hosts * (trackers // WRITEBACK_RESERVE_SHARE)
 
 
 def mem_id(line):

@@ -128,8 +128,6 @@ class test_recalls_keep_quota_min(DcohBaseTest):
     # internal pool of the entries kept for host 1. Lane 0 then stops a few
     # cycles into the new lines, ahead of most of their recalls.
     filler_base = RECALL_BASE + RECALL_LINES
-    int_reserve = 8  # reset value of INT_RESERVE
-    internal_share = 16  # TRACKERS / 16 internal entries at once
 
     async def scenario(self, env):
         env.require_commit_monitor()
@@ -150,8 +148,9 @@ class test_recalls_keep_quota_min(DcohBaseTest):
         # PLAIN READS, THEN NEW LINES OF THE SAME SETS, WITH MEMORY HELD
         began = hold_memory(env)
         writeback_reserves = 2 * (env.trackers // WRITEBACK_RESERVE_SHARE)
-        filler_reads = (env.trackers - writeback_reserves - self.int_reserve - QUOTA_MIN_ENTRIES -
-                        env.trackers // self.internal_share)
+        int_reserve = spec.int_reserve_reset(env.trackers)
+        filler_reads = (env.trackers - writeback_reserves - int_reserve - QUOTA_MIN_ENTRIES -
+                        spec.internal_pool(env.trackers))
         fillers = []
         for index in range(filler_reads):
             request = traffic.read(env, 0, self.filler_base + index)

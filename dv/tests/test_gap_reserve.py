@@ -28,6 +28,7 @@ RECALL_BASE = 0x100
 QUOTA_PAGE = 0x0C0
 QUOTA_READS = range(0, 16)
 
+# INT_RESERVE writes, beside the internal pool and pool + 1 of the build
 INT_RESERVE_WRITES = (0, 1, 8, 255, 511, 0x200, 0xFFFF_FE05, 0xFFFF_FFFF)
 
 
@@ -241,20 +242,28 @@ class test_flip_with_no_internal_reserve(ReserveTest):
 # REGISTER
 @pyuvm.test()
 class test_int_reserve_zero_reads_back_one(ReserveTest):
-    """INT_RESERVE holds 1 to 511: a write of 0 reads back 1 and every other
-    value of bits 8:0 reads back as written."""
+    """INT_RESERVE holds 1 to the internal pool: a write of 0, or with bits
+    8:0 clear, reads back 1, a value of bits 8:0 up to the pool reads back as
+    written, and a larger one reads back the pool."""
 
     watchdog_cycles = 20_000
     start_options = {}
     coherent = False
 
     async def scenario(self, env):
-        for value in INT_RESERVE_WRITES:
+        pool = spec.internal_pool(env.trackers)
+        got = await env.registers.read(spec.REG_INT_RESERVE)
+        want = spec.int_reserve_reset(env.trackers)
+        if got != want:
+            env.error(f"INT_RESERVE reads {got} out of reset with {env.trackers} trackers, expected {want}")
+        for value in sorted(set(INT_RESERVE_WRITES) | {pool, pool + 1}):
             await env.registers.write(spec.REG_INT_RESERVE, value)
             got = await env.registers.read(spec.REG_INT_RESERVE)
-            want = spec.int_reserve_read_back(value)
+            want = spec.int_reserve_read_back(value, env.trackers)
             if got != want:
-                env.error(f"INT_RESERVE reads {got} after a write of {value:#x}, expected {want}")
+                env.error(f"INT_RESERVE reads {got} after a write of {value:#x}, expected {want} "
+                          f"(internal pool {pool})")
+        await env.registers.write(spec.REG_INT_RESERVE, spec.int_reserve_reset(env.trackers))
         await env.finish("int_reserve_zero_reads_back_one")
 
 
@@ -412,3 +421,4 @@ class test_lane_runs_with_quota_max_zero(ReserveTest):
         await env.registers.write(spec.REG_QUOTA_MAX_1, env.trackers)
         await env.wait_quiet()
         await env.finish("lane_runs_with_quota_max_zero")
+

@@ -19,7 +19,6 @@ NEVER = 1 << 40
 
 QUOTA_MAX = (spec.REG_QUOTA_MAX_0, spec.REG_QUOTA_MAX_1)
 QUOTA_MIN = (spec.REG_QUOTA_MIN_0, spec.REG_QUOTA_MIN_1)
-INT_RESERVE_RESET = 8
 
 # Allocation is one a cycle per lane, so this long without one means the lane is held
 SETTLE_CYCLES = 200
@@ -76,6 +75,7 @@ def build_parameter(name, default):
 
 
 TRACKERS = build_parameter("TRACKERS", FULL_TRACKERS)
+INT_RESERVE_RESET = spec.int_reserve_reset(TRACKERS)
 FILTER_SETS = build_parameter("FILTER_SETS", spec.FILTER_SETS)
 FULL_SIZE = FILTER_SETS == spec.FILTER_SETS and TRACKERS == FULL_TRACKERS
 PARTITION_BUILD = FILTER_SETS == PARTITION_SETS
@@ -794,8 +794,10 @@ class test_quota_min(IsolationTest):
 
 @for_build(not PARTITION_BUILD)
 class test_int_reserve(IsolationTest):
-    """The lanes leave INT_RESERVE entries free, and a filter recall still runs
-    while they hold every other entry."""
+    """The lanes leave INT_RESERVE entries free: lane 1 takes fewer entries
+    with INT_RESERVE at the internal pool than at 1, by exactly the
+    difference. A filter recall still runs while the lanes hold every other
+    entry."""
 
     watchdog_cycles = 300_000
 
@@ -804,7 +806,7 @@ class test_int_reserve(IsolationTest):
         trackers = env.trackers
         pools = [LinePool(env, host) for host in (0, 1)]
         stall = MemoryStall(env)
-        reserves = (INT_RESERVE_RESET, INT_RESERVE_RESET + trackers // 8)
+        reserves = (spec.INT_RESERVE_MIN, spec.internal_pool(trackers))
         filled = []
         for reserve in reserves:
             what = f"INT_RESERVE = {reserve}"

@@ -38,9 +38,18 @@ ALL_ONES = 0xFFFFFFFF
 
 # REGISTER MAP
 # Typed from the specification's register tables, apart from the header.
-# Symbolic resets: TRACKERS is the top parameter, BUILD the build bits.
+# Symbolic resets: TRACKERS is the top parameter, BUILD the build bits,
+# INT_RESERVE_RESET 8 or the internal pool where that is smaller.
 TRACKERS = "TRACKERS"
 BUILD = "BUILD"
+INT_RESERVE_RESET = "INT_RESERVE_RESET"
+
+# The internal pool, the most internal entries held at once and the top of
+# INT_RESERVE: TRACKERS / 16, and 4 below 64 entries
+INTERNAL_POOL_SHARE = 16
+INTERNAL_POOL_SMALL = 4
+INTERNAL_POOL_SMALL_BELOW = 64
+INT_RESERVE_LARGE_RESET = 8
 
 
 @dataclass(frozen=True)
@@ -69,7 +78,7 @@ REGISTER_MAP = [
     Register("QUOTA_MAX_1", 0x064, "RW", 0x000001FF, TRACKERS),
     Register("QUOTA_MIN_0", 0x068, "RW", 0x000001FF, 0),
     Register("QUOTA_MIN_1", 0x06C, "RW", 0x000001FF, 0),
-    Register("INT_RESERVE", 0x070, "RW", 0x000001FF, 8),
+    Register("INT_RESERVE", 0x070, "RW", 0x000001FF, INT_RESERVE_RESET),
     Register("SNOOP_TIMEOUT", 0x080, "RW", 0x00FFFFFF, 8192),
     Register("QUARANTINE", 0x084, "RW", 0x000000FF, 16),
     Register("FLIP_THRESHOLD", 0x088, "RW", 0x000000FF, 16),
@@ -165,6 +174,11 @@ HEADER_CONSTANTS = {
 }
 
 
+def trackers_constants(trackers):
+    """Header constants that follow the tracker count."""
+    return {"AK_INT_RESERVE_POOL": internal_pool(trackers)}
+
+
 def class_macro(spec_name):
     words = re.findall(r"[A-Z][a-z]*", spec_name[len("Elog"):])
     return "AK_ELOG_CLASS_" + "_".join(word.upper() for word in words)
@@ -187,11 +201,19 @@ def version_value(build):
     return value | (VERSION_TWO_HOSTS if build == "2h" else VERSION_ACCEL_PORT)
 
 
+def internal_pool(trackers):
+    if trackers < INTERNAL_POOL_SMALL_BELOW:
+        return INTERNAL_POOL_SMALL
+    return trackers // INTERNAL_POOL_SHARE
+
+
 def reset_value(register, build, trackers):
     if register.reset == TRACKERS:
         return trackers
     if register.reset == BUILD:
         return version_value(build)
+    if register.reset == INT_RESERVE_RESET:
+        return min(INT_RESERVE_LARGE_RESET, internal_pool(trackers))
     return register.reset
 
 
@@ -227,13 +249,20 @@ def expected_after_init(build, trackers):
 
 # HEADER PARSER
 
-TOKEN = re.compile(r"\s*(?:(0[xX][0-9a-fA-F]+|[0-9]+)[uUlL]*|([A-Za-z_]\w*)|(<<|>>|[-+*|&^()]))")
+TOKEN = re.compile(r"\s*(?:(0[xX][0-9a-fA-F]+|[0-9]+)[uUlL]*|([A-Za-z_]\w*)|(<<|>>|<=|>=|==|!=|[-+*/|&^()<>]))")
 DEFINE = re.compile(r"#\s*define\s+([A-Za-z_]\w*)(?:\(([A-Za-z_]\w*)\))?(?:\s+(.*))?$")
+DIRECTIVE = re.compile(r"#\s*([A-Za-z_]*)\s*(.*)$")
+# Operators whose C precedence Python does not keep once they share a level:
+# comparisons chain in Python and bind looser than & ^ |, tighter in C.
+COMPARISONS = ("<", ">", "<=", ">=", "==", "!=")
+ORDER_TOKEN = re.compile(r"<<|>>|<=|>=|==|!=|[<>()&|^]")
 
 
 class RegisterHeader:
-    """The #define lines of a C header, with a small evaluator for the
-    integer expressions a register header uses."""
+    """The #define lines of a C header and its conditionals (#ifdef, #ifndef,
+    #if, #elif, #else, #endif), with a small evaluator for the integer
+    expressions a register header uses. Division is integer division, and a
+    comparison yields 0 or 1."""
 
     def __init__(self, path, predefined=None):
         self.objects = {name: str(value) for name, value in (predefined or {}).items()}
@@ -241,24 +270,46 @@ class RegisterHeader:
         text = Path(path).read_text()
         text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
         text = re.sub(r"//[^\n]*", "", text)
-        active = [True]
+        # One frame per open conditional: [enclosing text live, this branch
+        # live, a branch taken, #else seen]
+        frames = []
         for number, line in enumerate(text.splitlines(), start=1):
             line = line.strip()
+            live = not frames or frames[-1][1]
             if not line.startswith("#"):
-                if line and all(active):
+                if line and live:
                     raise ValueError(f"line {number}: not a preprocessor line: {line}")
                 continue
-            directive = line[1:].split()
-            keyword = directive[0] if directive else ""
+            keyword, rest = DIRECTIVE.match(line).groups()
             if keyword in ("ifndef", "ifdef"):
-                defined = directive[1] in self.objects or directive[1] in self.functions
-                active.append(defined if keyword == "ifdef" else not defined)
+                if not re.fullmatch(r"[A-Za-z_]\w*", rest):
+                    raise ValueError(f"line {number}: cannot read {line}")
+                defined = rest in self.objects or rest in self.functions
+                taken = live and (defined if keyword == "ifdef" else not defined)
+                frames.append([live, taken, taken, False])
+            elif keyword == "if":
+                taken = live and self._condition(rest, number)
+                frames.append([live, taken, taken, False])
+            elif keyword == "elif":
+                if not frames or frames[-1][3]:
+                    raise ValueError(f"line {number}: #elif outside a conditional or after #else")
+                frame = frames[-1]
+                taken = frame[0] and not frame[2] and self._condition(rest, number)
+                frame[1] = taken
+                frame[2] = frame[2] or taken
             elif keyword == "else":
-                active[-1] = not active[-1]
+                if not frames or frames[-1][3] or rest:
+                    raise ValueError(f"line {number}: unexpected {line}")
+                frame = frames[-1]
+                frame[1] = frame[0] and not frame[2]
+                frame[2] = True
+                frame[3] = True
             elif keyword == "endif":
-                active.pop()
+                if not frames or rest:
+                    raise ValueError(f"line {number}: unexpected {line}")
+                frames.pop()
             elif keyword == "define":
-                if not all(active):
+                if not live:
                     continue
                 match = DEFINE.match(line)
                 if not match:
@@ -270,8 +321,16 @@ class RegisterHeader:
                     self.objects[name] = body or ""
             else:
                 raise ValueError(f"line {number}: unexpected directive {line}")
-        if len(active) != 1:
+        if frames:
             raise ValueError("unbalanced conditionals")
+
+    def _condition(self, text, number):
+        if not text:
+            raise ValueError(f"line {number}: #if or #elif without an expression")
+        try:
+            return self._evaluate(text, {}) != 0
+        except ValueError as error:
+            raise ValueError(f"line {number}: {error}") from None
 
     def names(self):
         return set(self.objects) | set(self.functions)
@@ -284,7 +343,12 @@ class RegisterHeader:
         return self._evaluate(body, {parameter: str(argument)})
 
     def _evaluate(self, text, bindings):
-        result = eval(self._expand(text, bindings, 0), {"__builtins__": {}}, {})  # noqa: S307
+        expression = self._expand(text, bindings, 0)
+        self._check_order(expression, text)
+        try:
+            result = int(eval(expression, {"__builtins__": {}}, {}))  # noqa: S307
+        except ZeroDivisionError:
+            raise ValueError(f"{text} divides by zero") from None
         if not 0 <= result < 1 << 32:
             raise ValueError(f"{text} gives {result}, not a 32-bit unsigned value")
         return result
@@ -308,6 +372,8 @@ class RegisterHeader:
             index += 1
             if number is not None:
                 output.append(str(int(number, 0)))
+            elif operator == "/":
+                output.append("//")
             elif operator is not None:
                 output.append(operator)
             elif name in bindings:
@@ -335,6 +401,26 @@ class RegisterHeader:
             else:
                 raise ValueError(f"unknown name {name} in {text!r}")
         return " ".join(output)
+
+    @staticmethod
+    def _check_order(expression, text):
+        """Refuses a comparison that shares its level of parentheses with
+        another comparison or with & ^ |, where Python's order is not C's."""
+        levels = [[0, False]]
+        for match in ORDER_TOKEN.finditer(expression):
+            token = match.group()
+            if token == "(":
+                levels.append([0, False])
+            elif token == ")":
+                levels.pop()
+                if not levels:
+                    raise ValueError(f"unbalanced parentheses in {text!r}")
+            elif token in COMPARISONS:
+                levels[-1][0] += 1
+            elif token in ("&", "|", "^"):
+                levels[-1][1] = True
+            if levels[-1][0] > 1 or (levels[-1][0] and levels[-1][1]):
+                raise ValueError(f"{text!r} needs parentheses around its comparisons to keep C's order")
 
 
 def header_register_names(header):
@@ -436,7 +522,7 @@ def compare_header(header, build, trackers):
             problems.append(f"header lacks {macro}")
         else:
             check(macro, header.value(macro), number)
-    for macro, number in HEADER_CONSTANTS.items():
+    for macro, number in (HEADER_CONSTANTS | trackers_constants(trackers)).items():
         if macro not in header.objects:
             problems.append(f"header lacks {macro}")
         else:
@@ -468,7 +554,7 @@ def c_checks(build, trackers):
         check(f"source_{name}", f"AK_SOURCE_{name}", number)
     for name, number in EVENTS.items():
         check(f"event_{name}", f"AK_EVENT_{name}", number)
-    for macro, number in HEADER_CONSTANTS.items():
+    for macro, number in (HEADER_CONSTANTS | trackers_constants(trackers)).items():
         check(macro, macro, number)
     return "\n".join(lines) + "\n"
 
@@ -704,16 +790,19 @@ class RegisterTest(BenchBaseTest):
 
 # TESTS
 
-# QUARANTINE is clamped to the depth of the build's quarantine table, and
-# INT_RESERVE and QUOTA_MAX read 1 after a write of 0
+# QUARANTINE is clamped to the depth of the build's quarantine table,
+# INT_RESERVE to the internal pool, and INT_RESERVE and QUOTA_MAX read 1
+# after a write of 0
 QUARANTINE_DEPTH = {"1h": 64, "2h": 32}
 
 
-def read_back(register, value, build):
+def read_back(register, value, build, trackers):
     field = value & register.bits
     if register.name == "QUARANTINE":
         return min(field, QUARANTINE_DEPTH[build])
-    if register.name in ("INT_RESERVE", "QUOTA_MAX_0", "QUOTA_MAX_1"):
+    if register.name == "INT_RESERVE":
+        return min(max(field, 1), internal_pool(trackers))
+    if register.name in ("QUOTA_MAX_0", "QUOTA_MAX_1"):
         return max(field, 1)
     return field
 
@@ -748,7 +837,7 @@ class test_header_against_block(RegisterTest):
             reset = header_reset(header, register, bench.build)
             for instance, offset in enumerate(header_offsets(header, register)):
                 await bench.apb.write(offset, ALL_ONES)
-                await bench.apb.expect(offset, read_back(register, union, bench.build),
+                await bench.apb.expect(offset, read_back(register, union, bench.build, bench.trackers),
                                        f"header fields of {name} instance {instance} after all ones")
                 await bench.apb.write(offset, reset)
                 await bench.apb.expect(offset, reset, f"{name} instance {instance} restored")
@@ -816,7 +905,7 @@ class test_register_access(RegisterTest):
             label = word.label
             if register.access == "RW":
                 await apb.write(address, ALL_ONES)
-                await apb.expect(address, read_back(register, ALL_ONES, bench.build), f"{label} after all ones")
+                await apb.expect(address, read_back(register, ALL_ONES, bench.build, bench.trackers), f"{label} after all ones")
                 if register.name == "CTRL":
                     await apb.expect(status, STATUS_INIT_DONE | STATUS_ENABLED | STATUS_IDLE, "STATUS with ENABLE set")
                 if register.name == "IRQ_ENABLE":
@@ -824,13 +913,13 @@ class test_register_access(RegisterTest):
                     if value_of(dut.irq) != 0:
                         bench.error("irq is high with every enable set and IRQ_STATUS clear")
                 await apb.write(address, 0)
-                await apb.expect(address, read_back(register, 0, bench.build), f"{label} after zeros")
+                await apb.expect(address, read_back(register, 0, bench.build, bench.trackers), f"{label} after zeros")
                 if register.name == "CTRL":
                     await apb.expect(status, STATUS_INIT_DONE | STATUS_IDLE, "STATUS with ENABLE clear")
                 # The strobe is ignored, so a write with one strobe bit is a full word
                 pattern = bench.rng.getrandbits(32)
                 await apb.write(address, pattern, strobe=0x1)
-                await apb.expect(address, read_back(register, pattern, bench.build),
+                await apb.expect(address, read_back(register, pattern, bench.build, bench.trackers),
                                  f"{label} after {pattern:#x} with strobe 0x1")
                 await apb.write(address, expected[address])
                 await apb.expect(address, expected[address], f"{label} restored")

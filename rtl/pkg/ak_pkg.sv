@@ -367,6 +367,11 @@ package ak_pkg;
 
   localparam int unsigned NumEvents = 9;
 
+  // Victim recalls, flip invalidations and flip probes held at once
+  function automatic int unsigned internal_entries(int unsigned trackers);
+    return (trackers >= 64) ? trackers / 16 : 4;
+  endfunction
+
   // Memory channel of a line (DPA bit 8)
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic channel_of(input logic [LineAddrWidth-1:0] line);

@@ -93,8 +93,10 @@ module ak_regs
 
   localparam logic [EntryWidth:0] QuotaReset = (EntryWidth + 1)'(TRACKERS);
   localparam logic [7:0] QuarantineMax = 8'(MaxSnoops / HOSTS);  // quarantine entries per host
-  localparam logic [EntryWidth:0] ReserveReset = (EntryWidth + 1)'(8);
   localparam logic [EntryWidth:0] ReserveFloor = (EntryWidth + 1)'(1);  // internal work always has an entry
+  localparam int unsigned InternalPool = internal_entries(TRACKERS);  // no more internal entries are held
+  localparam logic [EntryWidth:0] ReserveCeiling = (EntryWidth + 1)'(InternalPool);
+  localparam logic [EntryWidth:0] ReserveReset = (EntryWidth + 1)'((InternalPool < 8) ? InternalPool : 8);
   localparam logic [EntryWidth:0] QuotaMaxFloor = (EntryWidth + 1)'(1);  // no lane is shut off
 
   // IRQ STATUS BITS
@@ -290,6 +292,12 @@ module ak_regs
   end
 
   // CONTROL REGISTERS
+  function automatic logic [EntryWidth:0] clamp_reserve(input logic [EntryWidth:0] value);
+    if (value == '0) return ReserveFloor;
+    if (value > ReserveCeiling) return ReserveCeiling;
+    return value;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       enable_q           <= 1'b0;
@@ -317,7 +325,7 @@ module ak_regs
           AddrQuotaMax1: quota_max_q[1] <= (pwdata[EntryWidth:0] == '0) ? QuotaMaxFloor : pwdata[EntryWidth:0];
           AddrQuotaMin0: quota_min_q[0] <= pwdata[EntryWidth:0];
           AddrQuotaMin1: quota_min_q[1] <= pwdata[EntryWidth:0];
-          AddrIntReserve: reserve_q <= (pwdata[EntryWidth:0] == '0) ? ReserveFloor : pwdata[EntryWidth:0];
+          AddrIntReserve: reserve_q <= clamp_reserve(pwdata[EntryWidth:0]);
           AddrSnoopTimeout: snoop_timeout_q <= pwdata[23:0];
           AddrQuarantine: quarantine_q <= (pwdata[7:0] > QuarantineMax) ? QuarantineMax : pwdata[7:0];
           AddrFlipThreshold: flip_threshold_q <= pwdata[7:0];

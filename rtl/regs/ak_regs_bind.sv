@@ -1,6 +1,7 @@
 // Binds the register checker.
 bind ak_regs ak_regs_chk #(
-    .QUARANTINE_MAX(QuarantineMax)
+    .QUARANTINE_MAX(QuarantineMax),
+    .RESERVE_MAX   (ReserveCeiling)
 ) u_regs_chk (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -2,7 +2,8 @@
 module ak_regs_chk
   import ak_pkg::*;
 #(
-    parameter logic [7:0] QUARANTINE_MAX = 8'd32
+    parameter logic [7:0]          QUARANTINE_MAX = 8'd32,
+    parameter logic [EntryWidth:0] RESERVE_MAX    = 9'd16
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -128,12 +129,12 @@ module ak_regs_chk
   assert_quarantine_in_range :
   assert property (p_quarantine_in_range);
 
-  property p_reserve_nonzero;
-    @(posedge clk) disable iff (!rst_n) reserve != '0;
+  property p_reserve_in_range;
+    @(posedge clk) disable iff (!rst_n) reserve != '0 && reserve <= RESERVE_MAX;
   endproperty
 
-  assert_reserve_nonzero :
-  assert property (p_reserve_nonzero);
+  assert_reserve_in_range :
+  assert property (p_reserve_in_range);
 
   for (genvar lane = 0; lane < NumHosts; lane++) begin : g_quota
     assert_quota_max_nonzero :

@@ -69,12 +69,6 @@ package ak_tracker_pkg;
     PoolInternal   = 3'd4
   } pool_e;
 
-  // INTERNAL ENTRIES
-  // Victim recalls, flip invalidations and flip probes held at once
-  function automatic int unsigned internal_entries(int unsigned trackers);
-    return (trackers >= 64) ? trackers / 16 : 4;
-  endfunction
-
   // OPERATION CLASSES
   function automatic logic is_write(trk_op_e op);
     return (op == TrkWr) || (op == TrkWrEvict);
