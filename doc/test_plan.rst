@@ -187,6 +187,7 @@ Tests
    "", "``test_flip_with_minimum_over_capacity_other_lane``", "1H, 2H", "the same with lane 1 reading the 47 lines, as one accelerator burst in 1H and from host 1 through the shared window in 2H. Lane 0's minimum leaves lane 1 one entry at a time, so the bound adds 200 cycles per earlier read of the lane"
    "", "``test_recall_with_minimum_over_capacity``", "1H, 2H", "with ``QUOTA_MIN_0`` written ``TRACKERS``, host 0 fills a filter set with 16 lines shared and reads a 17th line of the set. A victim recall snoops host 0, and the read is answered with ``GrantS`` within the response bound"
    "", "``test_lane_runs_with_quota_max_zero``", "1H, 2H", "``QUOTA_MAX_1`` written 0 reads back 1, and 16 lane 1 reads of a page are all answered within the response bound with 200 cycles per earlier read, each allocated at least the memory latency after the one before"
+   "", "``test_lanes_run_with_int_reserve_trackers``, ``test_lanes_run_with_int_reserve_511``, ``test_lanes_run_with_int_reserve_general_pool``", "1H, 2H", "with ``QUOTA_MAX_0`` and ``QUOTA_MAX_1`` at ``TRACKERS`` and both ``QUOTA_MIN`` at 0, ``INT_RESERVE`` is written ``TRACKERS``, 511, or ``TRACKERS`` less the writeback reserves of the build's hosts (224 in 1H and 192 in 2H at full size, 56 and 48 at 64 trackers), the least value that stored as written would leave the lanes no entry. It reads back the internal pool. Host 0 then reads eight lines of its window and lane 1 (host 1 in 2H, the accelerator with single-beat reads in 1H) eight others, all at once, and every read is answered within the response bound with the line's data"
 
 The tests that need bigger runs than CI allows take their sizes from module
 constants. The directed protocol cases in ``dv/tests/cases`` were drawn from

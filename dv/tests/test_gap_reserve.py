@@ -31,6 +31,11 @@ QUOTA_READS = range(0, 16)
 # INT_RESERVE writes, beside the internal pool and pool + 1 of the build
 INT_RESERVE_WRITES = (0, 1, 8, 255, 511, 0x200, 0xFFFF_FE05, 0xFFFF_FFFF)
 
+# Both lanes beside an INT_RESERVE written past the internal pool
+LANE_READS = 8
+LANE_STRIDE = 2  # every other line, so the accelerator sends single-beat reads
+LANE_PAGES = (0x100, 0x140)  # lane 0's page and lane 1's
+
 
 # HELPERS
 class Page:
@@ -422,3 +427,79 @@ class test_lane_runs_with_quota_max_zero(ReserveTest):
         await env.wait_quiet()
         await env.finish("lane_runs_with_quota_max_zero")
 
+
+# INT_RESERVE PAST THE INTERNAL POOL
+class LanesBesideReserveTest(ReserveTest):
+    """QUOTA_MAX_0 and QUOTA_MAX_1 at TRACKERS, QUOTA_MIN_0 and QUOTA_MIN_1
+    at 0, and INT_RESERVE written a value past the internal pool, which reads
+    back clamped to the pool. Host 0 then reads eight lines of its window and
+    lane 1 (host 1 in 2H, the accelerator with single-beat reads in 1H) eight
+    other lines, all at once, and every read is answered within the response
+    bound with the line's data."""
+
+    watchdog_cycles = 60_000
+    start_options = {}
+    coherent = False
+
+    def reserve(self, env):
+        raise NotImplementedError
+
+    async def scenario(self, env):
+        env.require_commit_monitor()
+        value = self.reserve(env)
+        for register in (spec.REG_QUOTA_MAX_0, spec.REG_QUOTA_MAX_1):
+            await env.registers.write(register, env.trackers)
+        for register in (spec.REG_QUOTA_MIN_0, spec.REG_QUOTA_MIN_1):
+            await env.registers.write(register, 0)
+        await env.registers.write(spec.REG_INT_RESERVE, value)
+        got = await env.registers.read(spec.REG_INT_RESERVE)
+        want = spec.int_reserve_read_back(value, env.trackers)
+        # A wrong read-back is reported after the reads, which are checked whatever it is
+        wrong_read_back = got != want
+
+        offsets = range(0, LANE_READS * LANE_STRIDE, LANE_STRIDE)
+        lanes = [PageReads(env, Page(env, page, shared=False), offsets, lane) for lane, page in enumerate(LANE_PAGES)]
+        start = env.cycle
+        limit = response_bound(env, 0)
+        answered = await wait_done(env, lambda: all(reads.done() for reads in lanes), limit,
+                                   f"{LANE_READS} reads of each lane with INT_RESERVE written {value}")
+        counts = [(len(reads.allocated()), LANE_READS) for reads in lanes]
+        env.log.info("INT_RESERVE written %d reads %d: lane 0 allocated %d of %d reads, lane 1 %d of %d, "
+                     "all answered: %s after %d cycles", value, got, *counts[0], *counts[1], answered,
+                     env.cycle - start)
+        if wrong_read_back:
+            env.error(f"INT_RESERVE reads {got} after a write of {value}, expected {want} "
+                      f"(internal pool {spec.internal_pool(env.trackers)})")
+        if not answered:
+            for lane, (allocated, asked) in enumerate(counts):
+                env.error(f"lane {lane}: {allocated} of {asked} reads allocated with INT_RESERVE written {value}")
+            env.check()
+        await env.registers.write(spec.REG_INT_RESERVE, spec.int_reserve_reset(env.trackers))
+        await env.wait_quiet()
+        await env.finish(type(self).__name__.removeprefix("test_"))
+
+
+@pyuvm.test()
+class test_lanes_run_with_int_reserve_trackers(LanesBesideReserveTest):
+    """INT_RESERVE written TRACKERS."""
+
+    def reserve(self, env):
+        return env.trackers
+
+
+@pyuvm.test()
+class test_lanes_run_with_int_reserve_511(LanesBesideReserveTest):
+    """INT_RESERVE written 511, all of bits 8:0."""
+
+    def reserve(self, env):
+        return spec.INT_RESERVE_MASK
+
+
+@pyuvm.test()
+class test_lanes_run_with_int_reserve_general_pool(LanesBesideReserveTest):
+    """INT_RESERVE written TRACKERS less the writeback reserves of the build's
+    hosts, the least value that, stored as written, would leave the lanes no
+    entry."""
+
+    def reserve(self, env):
+        return env.trackers - spec.writeback_reserves(env.trackers, env.hosts)
