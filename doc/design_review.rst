@@ -13,7 +13,7 @@ covers the case. Every test named there runs in CI (``make test``).
 Later findings are in the same table. B1 to B4 come from a review of the
 registered bias answer (one added cycle between the bias cache and the
 tracker's link stage), made before its RTL was written by a reader who had only
-the specification and a one-page note of the stage. G1 to G22 are gaps found in
+the specification and a one-page note of the stage. G1 to G23 are gaps found in
 the built design by tests and probes.
 
 .. list-table::
@@ -559,7 +559,7 @@ the built design by tests and probes.
        Response bound.
      - ``test_gap_reserve`` (six tests, both builds, at full size and 64
        trackers), whose flip and recall tests failed before the change, the
-       register checker's ``assert_reserve_nonzero`` and
+       register checker's ``assert_reserve_in_range`` and
        ``assert_quota_max_nonzero``, and the tracker checker's
        ``internal_in_reserve_or_beside_minimums``.
    * - G22
@@ -570,3 +570,18 @@ the built design by tests and probes.
        for host and accelerator atomics alike.
      - ``test_gap_events`` (three tests, both builds), which failed before
        the change, against the reference model's count of executed atomics.
+   * - G23
+     - ``INT_RESERVE`` held any value up to 511, but internal work never
+       holds more than ``TRACKERS`` / 16 entries. The lanes still left the
+       whole reserve free, so from ``TRACKERS`` less the writeback reserves
+       on (224 in 1H and 192 in 2H at full size) no request of either lane
+       was ever allocated. At 64 entries the reset value 8 already kept four
+       entries that nothing could use.
+     - High
+     - ``INT_RESERVE`` holds 1 to the internal pool. A larger write is
+       clamped to the pool and reads back clamped, and below 128 entries the
+       reset value is the pool. The rule is in the Ordering section and
+       under the Resources table of the specification.
+     - ``test_gap_reserve`` (three new tests, both builds, at full size and
+       64 trackers), which failed before the change, its read-back test, and
+       the register checker's ``assert_reserve_in_range``.

@@ -780,6 +780,38 @@ staged set, and the tracker's groups by at most 59.5 ps. None of these groups ho
 logic, and the worst group moved between the two runs of each build, as under Repeatable
 figures.
 
+Internal reserve bound
+~~~~~~~~~~~~~~~~~~~~~~
+
+``INT_RESERVE`` is now clamped to the internal pool on a write, one compare and a select in the
+register block. The stored value never passes 16, so its four upper bits hold 0 and synthesis
+removes them. No other RTL changed. ``make synth`` of the whole design after the change
+(``SYNTH_THREADS=4``, simulations running beside it):
+
+=====================  ============  ============
+Figure                 2H            1H
+=====================  ============  ============
+Cells                  1,309,561     1,315,745
+Registers              191,320       209,950
+Area (um2)             308,049       311,188
+Worst slack (ps)       -166.6        -225.6
+Total negative (ps)    -79,450       -77,276
+Failing groups         30            26
+Estimated slack (ps)   +15           +11
+Reset slack (ps)       -226.7        -193.5
+Run time (CPU, s)      467.3         358.4
+=====================  ============  ============
+
+Both runs had the clock in reach. In 2H the bias unit's fill mask fails from the bias cache's
+staged set (-166.6 ps, 512 endpoints), then the snoop engine's slot count from the resolve stage
+(-145.3 ps) and the bias unit's fill and lock registers. The tracker's groups fail by up to
+109.5 ps, its CAM request and internal request registers from the bias unit's resolve valid. In
+1H the same fill mask fails by 225.6 ps, then the accelerator's landing burst from the snoop
+engine's resolve stage (-172.5 ps) and the bias unit's lock registers, and the tracker's groups
+by up to 51.7 ps. None of these groups holds changed logic. The worst groups and the total
+negative slack moved against the runs before, as under Repeatable figures, and the register
+block is not among the failing groups.
+
 Repeatable figures
 ------------------
 

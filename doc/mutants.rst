@@ -347,3 +347,7 @@ seed 1 on the committed table, recorded in its status column.
   relocated with ``run.py --check --relocate`` and run again with
   ``run.py --ids`` (seed 1), and it is killed by
   ``test_bad_input.test_error_log_sticky``.
+* The clamp of ``INT_RESERVE`` to the internal pool moved m09 by eight lines
+  with its text. It was relocated with ``run.py --check --relocate`` and run
+  again with ``run.py --ids`` (seed 1), and it is killed by
+  ``test_bad_input.test_error_log_sticky``.

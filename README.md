@@ -108,7 +108,7 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | Egress sends each message once and makes progress within 4 cycles | proved | bounded to depth 12, no failure | `make formal` |
 | Filter keeps at most one exclusive holder per line | proved | complete for one pass | `make formal` |
 | Memory write side's AW-ahead count stays within 10 (mutant m05) | proved | unbounded, proved by k-induction (the count never passes 8) | `make formal` |
-| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -182.1 ps (1H) and -205.7 ps (2H); see Known issues | `make synth` |
+| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -225.6 ps (1H) and -166.6 ps (2H); see Known issues | `make synth` |
 
 Rates are measured over 8,192 cycles with seed 1. `make synth` and `make model` run outside CI. The
 unit figures are in the unit notes, and the synthesis notes in
@@ -195,19 +195,19 @@ only compute parameters.
 ## Known issues
 
 - Neither build meets 400 MHz at the slow corner before placement
-  (`make synth`). The last runs gave -205.7 ps worst and -11.2 ns total
-  negative slack in 14 endpoint groups (2H), and -182.1 ps and -33.6 ns in
-  17 groups (1H). Groups whose RTL did not change moved by more than 100 ps
+  (`make synth`). The last runs gave -166.6 ps worst and -79.5 ns total
+  negative slack in 30 endpoint groups (2H), and -225.6 ps and -77.3 ns in
+  26 groups (1H). Groups whose RTL did not change moved by more than 100 ps
   between runs, mostly through the buffering of nets that reach every entry.
-  The worst groups of the last runs are the snoop engine's issue stage from
-  its request queue count (2H), the accelerator's write order head from its
-  queue count (1H), and in both builds the bias unit's fill and lock
-  registers from the bias cache's staged set and the table base.
+  The worst group of the last runs, in both builds, is the bias unit's fill
+  mask from the bias cache's staged set, followed by the snoop engine's
+  slot count (2H), the accelerator's landing burst (1H) and the bias unit's
+  fill and lock registers.
   `doc/implementation.rst` lists the groups of the runs.
 - The tracker synthesized on its own, with the script of `make synth`, has
   -354.2 ps worst slack. Every failing path starts at an input port of the
   unit, and in the whole design (`make synth`) the tracker's groups fail by
-  24.5 ps (2H) and 59.5 ps (1H) at worst. `doc/implementation.rst` holds
+  109.5 ps (2H) and 51.7 ps (1H) at worst. `doc/implementation.rst` holds
   the runs.
 - The layout target (`make pnr`), the equivalence check of a routed netlist
   and the gate-level checks are not written.
