@@ -188,6 +188,10 @@ Tests
    "", "``test_recall_with_minimum_over_capacity``", "1H, 2H", "with ``QUOTA_MIN_0`` written ``TRACKERS``, host 0 fills a filter set with 16 lines shared and reads a 17th line of the set. A victim recall snoops host 0, and the read is answered with ``GrantS`` within the response bound"
    "", "``test_lane_runs_with_quota_max_zero``", "1H, 2H", "``QUOTA_MAX_1`` written 0 reads back 1, and 16 lane 1 reads of a page are all answered within the response bound with 200 cycles per earlier read, each allocated at least the memory latency after the one before"
    "", "``test_lanes_run_with_int_reserve_trackers``, ``test_lanes_run_with_int_reserve_511``, ``test_lanes_run_with_int_reserve_general_pool``", "1H, 2H", "with ``QUOTA_MAX_0`` and ``QUOTA_MAX_1`` at ``TRACKERS`` and both ``QUOTA_MIN`` at 0, ``INT_RESERVE`` is written ``TRACKERS``, 511, or ``TRACKERS`` less the writeback reserves of the build's hosts (224 in 1H and 192 in 2H at full size, 56 and 48 at 64 trackers), the least value that stored as written would leave the lanes no entry. It reads back the internal pool. Host 0 then reads eight lines of its window and lane 1 (host 1 in 2H, the accelerator with single-beat reads in 1H) eight others, all at once, and every read is answered within the response bound with the line's data"
+   "``test_gap_quota_corners``", "``test_corner_all_zero``, ``test_corner_all_511``, ``test_corner_minimums_511``, ``test_corner_maximums_1``, ``test_corner_maximums_1_minimums_511``, ``test_corner_maximums_0_minimums_511_reserve_511``, ``test_corner_lane_0_alone_511``, ``test_corner_lane_1_alone_511``, ``test_corner_reserve_pool``, ``test_corner_reserve_pool_plus_1``, ``test_corner_reserve_below_writeback``, ``test_corner_reserve_at_writeback``, ``test_corner_reserve_trackers``, ``test_corner_reserve_511``, ``test_corner_minimum_sum_below_shared``, ``test_corner_minimum_sum_one_short``, ``test_corner_minimum_sum_at_shared``, ``test_corner_minimum_sum_over_shared``, ``test_corner_minimum_0_fills_shared``, ``test_corner_minimum_1_over_shared``", "1H, 2H", "``QUOTA_MAX_0/1``, ``QUOTA_MIN_0/1`` and ``INT_RESERVE`` are written with one corner each and read back as the Resources table gives them. The corners are 0, 1, 511, the internal pool and one above it, ``TRACKERS``, and ``TRACKERS`` less the writeback reserves and its neighbours, and minimums that sum with ``INT_RESERVE`` to two or one below, at or one above ``TRACKERS`` less the writeback reserves. Host 0 and lane 1 (host 1 with two shared lines in 2H, the accelerator with bursts over host 0's lines in 1H) then queue 16 reads, writes and atomics each, and every one is answered within the response bound with the model's data. A lane held below ``TRACKERS`` / 4 by its ``QUOTA_MAX`` or by the other lane's ``QUOTA_MIN`` gets 200 cycles per earlier unanswered request of its host"
+   "", "``test_corner_flip_minimums_511``, ``test_corner_flip_maximums_1_reserve_at_writeback``, ``test_corner_flip_minimum_sum_over_shared``", "1H, 2H", "the same load beside a flip. With ``FLIP_THRESHOLD`` 2, host 0 holds line 63 of a page shared, two atomics flip the page and lane 1 reads 16 of its lines. Host 0 takes the ``INV``, the table is written and event 7 counts one flip"
+   "", "``test_corner_recall_maximums_1_minimums_511``, ``test_corner_recall_reserve_511``, ``test_corner_recall_minimum_sum_at_shared``", "1H, 2H", "the same load beside a victim recall. Host 0 fills a filter set with 16 lines shared and reads a 17th line of it, the recall snoops host 0 and the read gets ``GrantS``"
+   "", "``test_corner_sample_00`` to ``test_corner_sample_23``", "1H, 2H", "24 combinations of the corner values drawn with the module's own fixed seed, so every run holds the same list. In every third the minimums and ``INT_RESERVE`` sum to one below, at or one above ``TRACKERS`` less the writeback reserves, and about one in three runs beside a flip or a recall"
 
 The tests that need bigger runs than CI allows take their sizes from module
 constants. The directed protocol cases in ``dv/tests/cases`` were drawn from
@@ -205,6 +209,7 @@ Requirements and review cases
 
    "final memory is the serial application of committed operations", "every test (memory compare at the end), ``test_atomic_random_mix``"
    "every accepted tag gets exactly one response within the bound", "every test (scoreboard and bound check)"
+   "every lane holds an entry and internal work finds one, whatever the quota and reserve registers hold", "``test_gap_quota_corners``, ``test_gap_reserve``"
    "the device never modifies a line a host may write", "host agent write check on every coherent test"
    "read and write mix at 0.9 per port, 1H and 2H", "``test_read_write_mix_rate``, ``test_read_write_mix_rate_two_hosts``"
    "random-line atomics one per cycle (R9)", "``test_random_line_atomic_rate``"
