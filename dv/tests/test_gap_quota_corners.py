@@ -33,8 +33,8 @@ def build_parameter(name, default):
 
 TRACKERS = build_parameter("TRACKERS", 256)
 HOSTS = 2 if BUILD == "2h" else 1
-INTERNAL_POOL = max(TRACKERS // 16, 4)
-WRITEBACK_RESERVES = HOSTS * (TRACKERS // 8)
+INTERNAL_POOL = spec.internal_pool(TRACKERS)
+WRITEBACK_RESERVES = spec.writeback_reserves(TRACKERS, HOSTS)
 SHARED_ENTRIES = TRACKERS - WRITEBACK_RESERVES  # left to the lanes and internal work
 SMALL_LANE = TRACKERS // 4
 REGISTER_MASK = 0x1FF
@@ -90,7 +90,7 @@ def read_back(register, value):
     if register in QUOTA_MAX:
         return max(bits, 1)
     if register == spec.REG_INT_RESERVE:
-        return min(max(bits, spec.INT_RESERVE_MIN), INTERNAL_POOL)
+        return spec.int_reserve_read_back(value, TRACKERS)
     return bits
 
 
