@@ -583,5 +583,7 @@ the built design by tests and probes.
        reset value is the pool. The rule is in the Ordering section and
        under the Resources table of the specification.
      - ``test_gap_reserve`` (three new tests, both builds, at full size and
-       64 trackers), which failed before the change, its read-back test, and
-       the register checker's ``assert_reserve_in_range``.
+       64 trackers) and ``test_gap_quota_corners`` (50 corners of the five
+       quota and reserve registers with both lanes loaded, 24 of which failed
+       before the change), the read-back test, and the register checker's
+       ``assert_reserve_in_range``.
