@@ -97,8 +97,8 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | 20,000-atomic mix over 64 lines | matches the model | matches | `make test` (`test_atomics`) |
 | Filter capacity, 64 sets, footprint 4,096 lines | final memory matches the model | matches | `make test` (`test_capacity`) |
 | Bad input, 1% mixed into coherent traffic, ten silent snoops, an uncorrectable filter error | no mismatch, every bad message logged, all entries drain | passes in both builds | `make test` (`test_acceptance`) |
-| Line coverage of the design files, 64 trackers and 512 filter sets | 90% | 98.1% (6,512 of 6,637) | `make coverage` |
-| Branch coverage of the design files, 64 trackers and 512 filter sets | 90% | 99.4% (7,487 of 7,533) | `make coverage` |
+| Line coverage of the design files, 64 trackers and 512 filter sets | 90% | 98.1% (6,516 of 6,641) | `make coverage` |
+| Branch coverage of the design files, 64 trackers and 512 filter sets | 90% | 99.4% (7,489 of 7,537) | `make coverage` |
 | Cover point bins of the test plan (covergroups) | every bin hit | 90 of 90 | `make coverage` |
 | Sampled cover point bins of the testbench (cocotb-coverage) | every reachable bin hit | 138 of 138, none listed unreachable | `make coverage` |
 | Mutants, one-line faults drawn across the units | 30 killed or proved, at most two waived | 29 killed, 1 bounded by a proof (m05), none waived | `make mutants` |
@@ -183,14 +183,18 @@ Figures of the last `make coverage` run, per folder of `rtl/`:
 | filter | 421 of 438 (96.1%) | 470 of 481 (97.7%) |
 | ingress | 348 of 348 (100%) | 393 of 395 (99.5%) |
 | mem | 263 of 263 (100%) | 323 of 323 (100%) |
-| pkg | 2 of 2 (100%) | none |
-| regs | 204 of 204 (100%) | 240 of 241 (99.6%) |
+| pkg | 4 of 4 (100%) | none |
+| regs | 208 of 208 (100%) | 242 of 245 (98.8%) |
 | snoop | 515 of 517 (99.6%) | 600 of 604 (99.3%) |
-| tracker | 2,537 of 2,545 (99.7%) | 2,921 of 2,941 (99.3%) |
-| all design files | 6,512 of 6,637 (98.1%) | 7,487 of 7,533 (99.4%) |
+| tracker | 2,535 of 2,543 (99.7%) | 2,921 of 2,941 (99.3%) |
+| all design files | 6,516 of 6,641 (98.1%) | 7,489 of 7,537 (99.4%) |
 
 The lines of `rtl/common` that are never counted as run are functions that
-only compute parameters.
+only compute parameters. Two of the branches missed in `rtl/regs` are the
+taken arms of the `INT_RESERVE` clamp, each of which holds only a `return`.
+The coverage counter never counts such an arm, which a small module of the
+same form showed. The read-back tests in the coverage run write 0 and values
+above the pool, and they would fail without those arms.
 
 ## Known issues
 
