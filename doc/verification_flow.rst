@@ -286,8 +286,9 @@ against the 120 that CI is given.
 ``.ci/run`` reads the core count, and below six cores it leaves out
 ``make coverage`` and ``make mutants``. A two-core CI therefore runs
 ``make lint``, ``make elab``, ``make unit-sv``, every test of ``make test``
-at full size and ``make formal``, which took 34 minutes on two cores (Where
-the time goes). The reduced-size run and the mutants are left out there, so
+at full size and ``make formal``. On the last commit with RTL and test
+changes this took 59 minutes on two cores (``make test`` 49, ``make formal``
+10 and ``make lint`` 4) and ended with ``505 passed, 0 failed``. The reduced-size run and the mutants are left out there, so
 a two-core run does not check them. Each target left out is printed above
 the final line, as in
 ``make mutants not run: 2 cores, the whole run needs 6 or more``, and is
