@@ -24,6 +24,7 @@ FORMAL_SCRIPT := formal/run.sh
 
 include $(TOOLS_DIR)/tools.mk
 include $(TOOLS_DIR)/synth.mk
+include $(TOOLS_DIR)/pnr.mk
 
 BUILD_THREADS ?= 2
 TIMEOUT_SCALE ?= 1

@@ -1,10 +1,9 @@
-# Layout of one build at reduced size (64 trackers, 512 filter sets) on
-# ASAP7. The caller sets DESIGN_NAME, SYNTH_NETLIST_FILES (the synthesized
-# netlist of the same sizes) and DESIGN_HOME (the repository root).
+# Layout of one unit at the layout size on ASAP7. The caller sets
+# DESIGN_NAME (the unit's module), FLOW_VARIANT (the unit's name in
+# syn/units.mk), SYNTH_NETLIST_FILES (the unit synthesized alone) and
+# DESIGN_HOME (the repository root).
 export PLATFORM = asap7
-export DESIGN_NAME ?= ak_dcoh_1h
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
-export VERILOG_TOP_PARAMS = TRACKERS 64 FILTER_SETS 512
 
 export SDC_FILE = $(DESIGN_HOME)/syn/ak_dcoh.sdc
 
@@ -33,3 +32,10 @@ export MACRO_PLACE_HALO = 2 2
 # TIMING REPAIR
 export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT = 100
+export POST_CTS_TCL = $(DESIGN_HOME)/syn/hold_repair.tcl
+
+# UNIT FLOORPLANS
+# A unit with far more ports than cells needs a larger outline for its pins.
+ifeq ($(FLOW_VARIANT),bias_split)
+export CORE_UTILIZATION = 25
+endif
