@@ -197,7 +197,7 @@ The reorder state is mostly flops: per ID a tail and a valid bit in each
 direction, per burst an ID, a count, a head flag and a link, the send and
 recycle queues, per slot a link and its answer, plus the burst records of
 the intake. Only the read data buffer is large enough to map onto macros
-(16 register files of 128 x 64). Synthesized alone at the slow corner with
+(32 register files of 64 x 64). Synthesized alone at the slow corner with
 the block's constraints, inside its testbench wrapper:
 
 .. csv-table::

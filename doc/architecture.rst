@@ -167,13 +167,15 @@ RAMs
 
 Arrays above 4,096 bits sit behind ``ak_ram_sp`` and ``ak_ram_1r1w``, which
 tile them onto ASAP7 ``fakeram`` and ``fakeregfile`` macros. Smaller arrays are
-flops.
+flops. The platform's ``fakeregfile_128x64`` is not used, because its supply
+straps on M4 end 24 nm from its M4 pins and the router cannot reach those
+pins without spacing violations.
 
 .. csv-table::
    :header: "Array", "Full size", "Macros"
 
    "line data buffer", "8 banks of 32 x 512 bits", "2 ``fakeram7_64x256`` per bank"
-   "operand buffer", "256 x 256 bits", "8 ``fakeregfile_128x64``"
+   "operand buffer", "256 x 256 bits", "16 ``fakeregfile_64x64``"
    "error log", "32 entries", "flops"
 
 Checkers

@@ -36,7 +36,7 @@ Each cache copy is four ``ak_ram_1r1w`` of 256 words of 78 bits, one per way,
 so a lookup reads all four ways of a set at once and a fill or a flip writes
 one way without a read-modify-write. Lookups use the read port of their own
 copy every cycle. Fills and flips write both copies through the write ports.
-Each way RAM maps onto four ``fakeregfile_128x64``, 32 in all. Valid bits
+Each way RAM maps onto eight ``fakeregfile_64x64``, 64 in all. Valid bits
 (1,024) and pseudo-LRU state (768 bits) are flops, so reset, the end of a
 clear and a change of ``BIAS_BASE`` or ``BIAS_SIZE`` empty the cache in one
 cycle and the cache needs no clear sweep after reset.
@@ -528,7 +528,7 @@ Sizes
 .. csv-table::
    :header: "Resource", "Size"
 
-   "bias cache", "2 copies of 256 sets x 4 ways x 78 bits, 32 ``fakeregfile_128x64``"
+   "bias cache", "2 copies of 256 sets x 4 ways x 78 bits, 64 ``fakeregfile_64x64``"
    "fill buffers", "8"
    "write-backs of bad reads", "8, with the table reads outstanding"
    "lock entries", "4"

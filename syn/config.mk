@@ -11,7 +11,7 @@ export SDC_FILE = $(DESIGN_HOME)/syn/ak_dcoh.sdc
 # Every macro that the RAM wrappers can choose. Unused ones cost nothing.
 RAM_MACROS = fakeram_32x46 fakeram7_64x256 fakeram7_128x64 fakeram_256x64 \
   fakeram_256x128 fakeram7_256x256 fakeram7_2048x39 fakeregfile_32x46 \
-  fakeregfile_64x64 fakeregfile_128x64
+  fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -94,22 +94,9 @@ module ak_ram_1r1w #(
                 .wmask_in ({MacroWidth{1'b1}})
             );
           end
-          ak_ram_pkg::MacroRegfile64x64: begin : g_regfile
-            fakeregfile_64x64 u_macro (
-                .rclk     (clk),
-                .ren_in   (bank_re[bank_index]),
-                .raddr_in (macro_raddr),
-                .rdata_out(rdata_row[bank_index][slice*MacroWidth+:MacroWidth]),
-                .wclk     (clk),
-                .wen_in   (bank_we[bank_index]),
-                .waddr_in (macro_waddr),
-                .wdata_in (wdata_row[slice*MacroWidth+:MacroWidth]),
-                .wmask_in ({MacroWidth{1'b1}})
-            );
-          end
           default:
           begin : g_regfile
-            fakeregfile_128x64 u_macro (
+            fakeregfile_64x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (bank_re[bank_index]),
                 .raddr_in (macro_raddr),

@@ -6,6 +6,9 @@ package ak_ram_pkg;
 
   // MACRO TABLE
   // Single-port macros come first, then the one-read one-write register files.
+  // The platform's 128x64 register file is left out. Its M4 supply straps end
+  // 24 nm from its M4 pins, so the router cannot reach those pins without
+  // spacing violations.
   typedef enum int {
     MacroRam32x46,
     MacroRam64x256,
@@ -15,14 +18,13 @@ package ak_ram_pkg;
     MacroRam256x256,
     MacroRam2048x39,
     MacroRegfile32x46,
-    MacroRegfile64x64,
-    MacroRegfile128x64
+    MacroRegfile64x64
   } macro_e;
 
   localparam int FirstSinglePort = MacroRam32x46;
   localparam int LastSinglePort = MacroRam2048x39;
   localparam int FirstRegfile = MacroRegfile32x46;
-  localparam int LastRegfile = MacroRegfile128x64;
+  localparam int LastRegfile = MacroRegfile64x64;
 
   function automatic int macro_depth(macro_e macro);
     case (macro)
@@ -35,7 +37,6 @@ package ak_ram_pkg;
       MacroRam2048x39: return 2048;
       MacroRegfile32x46: return 32;
       MacroRegfile64x64: return 64;
-      MacroRegfile128x64: return 128;
       default: return 0;
     endcase
   endfunction
@@ -51,7 +52,6 @@ package ak_ram_pkg;
       MacroRam2048x39: return 39;
       MacroRegfile32x46: return 46;
       MacroRegfile64x64: return 64;
-      MacroRegfile128x64: return 64;
       default: return 0;
     endcase
   endfunction
@@ -68,7 +68,6 @@ package ak_ram_pkg;
       MacroRam2048x39: return 20330;
       MacroRegfile32x46: return 6080;
       MacroRegfile64x64: return 8360;
-      MacroRegfile128x64: return 8360;
       default: return 0;
     endcase
   endfunction
@@ -84,7 +83,6 @@ package ak_ram_pkg;
       MacroRam2048x39: return 166600;
       MacroRegfile32x46: return 16800;
       MacroRegfile64x64: return 28000;
-      MacroRegfile128x64: return 33600;
       default: return 0;
     endcase
   endfunction
