@@ -94,7 +94,11 @@ line's offset from ``WIN_DBASE`` (modulo 2^20 granules) is below ``WIN_SIZE``,
 and ``WIN_HBASE`` plus that offset stays inside the host address space. A line
 in no window of the host still gets an ``INV``, through the private window
 without the range check. The host then holds nothing at that address and
-answers ``RspI``. The windows are read in the cycle after acceptance.
+answers ``RspI``. The issue stage registers the accepted line and
+translates it in the next cycle, with the engine's own copy of the windows.
+That copy, like the engine's copy of ``QUARANTINE``, is registered from
+``cfg``, so a translation sees the windows as they were in the cycle of
+acceptance.
 
 ``INV_SET`` carries the set index in bits 6 and up and zeros elsewhere.
 
@@ -343,9 +347,17 @@ free lists keep 336 ps (2H) and 415 ps (1H). Before the expired slot was read a
 cycle early, the paths from the timer's expired slot number into the free
 lists and slot states were the worst in 1H, at 204 ps.
 
-With ideal clocks the paths from the engine's input ports miss by up to 21 ps
-(1H) and 222 ps (2H) under the 30% port budget. Inside the core they start at
-register outputs.
+We synthesize the engine alone at the layout size (512 filter sets) with the
+block's constraints. Before placement the worst slack is +129.6 ps in the 1H
+build and +104.7 ps in the 2H build. To keep the port paths short, we use these
+rules:
+
+- The set invalidation handshake arrives late, so the request queues choose
+  their request without it, and it only holds the take. The free lists form
+  the counts for a take and for none ahead and select at the end.
+- The window adders start from the issue stage register and from the
+  registered windows, not from the accepted line.
+- ``QUARANTINE`` is registered before it feeds the tag table writes.
 
 Verification
 ------------

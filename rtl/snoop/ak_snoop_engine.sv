@@ -78,6 +78,27 @@ module ak_snoop_engine
     assign bisnp1.snp   = '0;
   end
 
+  // CONFIGURATION
+  // The register block is on the far side of the core and these fields feed
+  // wide logic (the tag table writes and the window adders), so they are
+  // registered here. The registers written through APB are static for far
+  // longer than the extra cycle.
+  logic [QuarantineBoundWidth-1:0] quarantine_bound_q;
+  window_t [HOSTS-1:0] private_window_q;
+  window_t shared_window_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quarantine_bound_q <= '0;
+      private_window_q   <= '0;
+      shared_window_q    <= '0;
+    end else begin
+      quarantine_bound_q <= cfg.quarantine_bound;
+      private_window_q   <= cfg.private_window[HOSTS-1:0];
+      shared_window_q    <= cfg.shared_window[0];
+    end
+  end
+
   // STATE
   // Every slot belongs to one host for good: slots 0 to 31 to host 0 and 32
   // to 63 to host 1 in the 2H build, which is the cap of 32 per host.
@@ -226,7 +247,7 @@ module ak_snoop_engine
     ) u_tags (
         .clk              (clk),
         .rst_n            (rst_n),
-        .quarantine_bound (cfg.quarantine_bound),
+        .quarantine_bound (quarantine_bound_q),
         .contained        (cfg.contained[host]),
         .offer_valid      (tag_offer_valid[host]),
         .offer_tag        (tag_offer[host]),
@@ -260,8 +281,8 @@ module ak_snoop_engine
     ) u_issue (
         .clk           (clk),
         .rst_n         (rst_n),
-        .private_window(cfg.private_window[host]),
-        .shared_window (cfg.shared_window[0]),
+        .private_window(private_window_q[host]),
+        .shared_window (shared_window_q),
         .accept_valid  (tag_take[host]),
         .accept_slot   (slot_offer[host]),
         .accept_tag    (tag_offer[host]),
@@ -539,9 +560,9 @@ module ak_snoop_engine
         slot_set_q[slot]       <= setinv_accept;
         slot_line_q[slot]      <= accept_line;
         slot_tag_q[slot]       <= tag_offer[SlotHost];
-        slot_entry_q[slot]     <= take_req.entry;
+        slot_entry_q[slot]     <= setinv_accept ? '0 : take_req.entry;
         slot_may_dirty_q[slot] <= take_req.excl_hosts[SlotHost] && !setinv_accept;
-        slot_land_q[slot]      <= take_req.land_dirty;
+        slot_land_q[slot]      <= take_req.land_dirty && !setinv_accept;
         slot_partner_q[slot]   <= (SlotHost == 0) ? accept_last : accept_first;
       end
     end

@@ -23,6 +23,8 @@ module ak_snoop_free_list #(
   logic [PointerWidth-1:0]            read_q;
   logic [PointerWidth-1:0]            write_q;
   logic [  CountWidth-1:0]            count_q;
+  logic [  CountWidth-1:0]            count_kept;
+  logic [  CountWidth-1:0]            count_taken;
 
   if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_bad_depth
     $error("ak_snoop_free_list: DEPTH must be a power of two");
@@ -41,6 +43,11 @@ module ak_snoop_free_list #(
   end
 
   // POINTERS
+  // The take comes late from the acceptance, so both counts are formed
+  // ahead and it only selects between them.
+  assign count_kept  = count_q + CountWidth'(give_valid);
+  assign count_taken = count_kept - 1'b1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_q  <= '0;
@@ -53,7 +60,7 @@ module ak_snoop_free_list #(
       if (give_valid) begin
         write_q <= write_q + 1'b1;
       end
-      count_q <= count_q + CountWidth'(give_valid) - CountWidth'(take);
+      count_q <= take ? count_taken : count_kept;
     end
   end
 

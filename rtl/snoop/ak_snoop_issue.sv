@@ -38,7 +38,7 @@ module ak_snoop_issue
   logic       [SnoopSlotWidth-1:0] stage_slot_q;
   logic       [ SnoopTagWidth-1:0] stage_tag_q;
   logic                            stage_set_q;
-  logic       [ HostLineWidth-1:0] stage_host_line_q;
+  logic       [ LineAddrWidth-1:0] stage_line_q;
 
   host_line_t                      private_hit;
   host_line_t                      shared_hit;
@@ -48,24 +48,6 @@ module ak_snoop_issue
   issue_t                          head_word;
   logic                            wait_push_ready;
   logic                            wait_valid;
-
-  // TRANSLATION
-  // A line in no window of the host still gets an INV, through the private
-  // window with the range check ignored. The host then holds nothing there
-  // and answers RspI. The host line is taken into the stage register, so
-  // the window adders stay apart from the queue write.
-  assign private_hit = window_reverse(private_window, accept_line);
-  assign shared_hit  = window_reverse(shared_window, accept_line);
-
-  always_comb begin
-    if (accept_set) begin
-      host_line = HostLineWidth'(accept_line);
-    end else if (USE_SHARED && !private_hit.hit && shared_hit.hit) begin
-      host_line = shared_hit.host_line;
-    end else begin
-      host_line = private_hit.host_line;
-    end
-  end
 
   // STAGE
   always_ff @(posedge clk) begin
@@ -78,15 +60,34 @@ module ak_snoop_issue
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_slot_q      <= '0;
-      stage_tag_q       <= '0;
-      stage_set_q       <= '0;
-      stage_host_line_q <= '0;
+      stage_slot_q <= '0;
+      stage_tag_q  <= '0;
+      stage_set_q  <= '0;
+      stage_line_q <= '0;
     end else if (accept_valid) begin
-      stage_slot_q      <= accept_slot;
-      stage_tag_q       <= accept_tag;
-      stage_set_q       <= accept_set;
-      stage_host_line_q <= host_line;
+      stage_slot_q <= accept_slot;
+      stage_tag_q  <= accept_tag;
+      stage_set_q  <= accept_set;
+      stage_line_q <= accept_line;
+    end
+  end
+
+  // TRANSLATION
+  // A line in no window of the host still gets an INV, through the private
+  // window with the range check ignored. The host then holds nothing there
+  // and answers RspI. The window adders work on the staged line, because the
+  // accepted line is chosen late in the cycle by the set invalidation and
+  // request handshakes.
+  assign private_hit = window_reverse(private_window, stage_line_q);
+  assign shared_hit  = window_reverse(shared_window, stage_line_q);
+
+  always_comb begin
+    if (stage_set_q) begin
+      host_line = HostLineWidth'(stage_line_q);
+    end else if (USE_SHARED && !private_hit.hit && shared_hit.hit) begin
+      host_line = shared_hit.host_line;
+    end else begin
+      host_line = private_hit.host_line;
     end
   end
 
@@ -94,7 +95,7 @@ module ak_snoop_issue
           slot: stage_slot_q,
           opcode: stage_set_q ? SnpInvSet : SnpInv,
           tag: stage_tag_q,
-          host_line: stage_host_line_q
+          host_line: host_line
       };
 
   // ISSUE QUEUE

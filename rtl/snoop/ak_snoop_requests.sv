@@ -32,7 +32,8 @@ module ak_snoop_requests
   snoop_req_t [TargetSets-1:0] head;
   logic       [TargetSets-1:0] candidate_valid;
   snoop_req_t [TargetSets-1:0] candidate;
-  logic       [TargetSets-1:0] fits;
+  logic       [TargetSets-1:0] room;
+  logic       [TargetSets-1:0] choice;
   logic       [TargetSets-1:0] pick;
   logic       [ TurnWidth-1:0] turn_q;
 
@@ -64,28 +65,31 @@ module ak_snoop_requests
 
     assign candidate_valid[set] = head_valid[set] || incoming[set];
     assign candidate[set] = head_valid[set] ? head[set] : req;
-    assign fits[set] = candidate_valid[set] && !hold && (HOSTS'(set + 1) & ~host_room) == '0;
+    assign room[set] = candidate_valid[set] && (HOSTS'(set + 1) & ~host_room) == '0;
   end
 
   // PICK
   // One request a cycle, the first that fits counting from the set after
-  // the last one taken.
+  // the last one taken. The choice and its request are made without the
+  // set invalidation, which arrives late, and only the take is held by it.
   always_comb begin
-    pick = '0;
+    choice = '0;
     for (int step = TargetSets - 1; step >= 0; step--) begin
       for (int set = 0; set < TargetSets; set++) begin
-        if ((int'(turn_q) + step) % TargetSets == set && fits[set]) begin
-          pick      = '0;
-          pick[set] = 1'b1;
+        if ((int'(turn_q) + step) % TargetSets == set && room[set]) begin
+          choice      = '0;
+          choice[set] = 1'b1;
         end
       end
     end
   end
 
+  assign pick = hold ? '0 : choice;
+
   always_comb begin
     take_req = '0;
     for (int set = 0; set < TargetSets; set++) begin
-      if (pick[set]) begin
+      if (choice[set]) begin
         take_req = candidate[set];
       end
     end

@@ -13,7 +13,7 @@ module ak_snoop_requests_chk
     input logic       [TargetSets-1:0] named,
     input logic       [TargetSets-1:0] push_ready,
     input logic       [TargetSets-1:0] head_valid,
-    input logic       [TargetSets-1:0] fits,
+    input logic       [TargetSets-1:0] room,
     input logic       [TargetSets-1:0] pick,
     input logic       [     HOSTS-1:0] host_room,
     input logic                        hold,
@@ -34,7 +34,7 @@ module ak_snoop_requests_chk
   else $error("ak_snoop_requests: request takes its slots without room at a target");
 
   no_idle_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) fits != '0 |-> take_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) room != '0 && !hold |-> take_valid)
   else $error("ak_snoop_requests: a request that fits waits while none is taken");
 
   // A set with an empty queue can only pass on the request at the port
