@@ -133,6 +133,8 @@ module ak_host_ingress
   logic                [         SlotWidth-1:0] grant_index;
   logic                                         grant_discard;
 
+  window_t                                      private_window_q;
+  window_t                                      shared_window_q;
   logic                                         decode_valid;
   logic                                         decode_ready;
   logic                                         validate_valid;
@@ -229,13 +231,16 @@ module ak_host_ingress
   assign rwd_writeback_word.data = rwd_word.data;
 
   // INPUT FIFOS
+  // A FIFO gates its push with its own ready, so the pushes below leave out
+  // the class select of the port's ready. That select is late behind the
+  // opcode and would otherwise reach every write enable of the FIFO.
   ak_fifo #(
       .WIDTH($bits(req_word_t)),
       .DEPTH(ReqCredits)
   ) u_req_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(req_push && !req_is_writeback),
+      .push_valid(req_valid && opened_q && !req_is_writeback),
       .push_ready(push_ready[SlotReq]),
       .push_data (req_word),
       .pop_valid (head_valid[SlotReq]),
@@ -252,7 +257,7 @@ module ak_host_ingress
   ) u_rwd_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rwd_push && !rwd_class_writeback),
+      .push_valid(rwd_valid && opened_q && !rwd_class_writeback),
       .push_ready(push_ready[SlotRwd]),
       .push_data (rwd_word),
       .pop_valid (head_valid[SlotRwd]),
@@ -270,7 +275,7 @@ module ak_host_ingress
   ) u_req_writeback_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(req_push && req_is_writeback),
+      .push_valid(req_valid && opened_q && req_is_writeback),
       .push_ready(push_ready[SlotReqWriteback]),
       .push_data (req_writeback_word),
       .pop_valid (head_valid[SlotReqWriteback]),
@@ -287,7 +292,7 @@ module ak_host_ingress
   ) u_rwd_writeback_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rwd_push && rwd_class_writeback),
+      .push_valid(rwd_valid && opened_q && rwd_class_writeback),
       .push_ready(push_ready[SlotRwdWriteback]),
       .push_data (rwd_writeback_word),
       .pop_valid (head_valid[SlotRwdWriteback]),
@@ -443,14 +448,27 @@ module ak_host_ingress
       .credit_out    (birsp_credit)
   );
 
+  // WINDOW REGISTERS
+  // The windows reach decode from flops, to keep the configuration port off
+  // the offset adders. A window write is seen one cycle later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      private_window_q <= '0;
+      shared_window_q  <= '0;
+    end else begin
+      private_window_q <= cfg.private_window[PrivateIndex];
+      shared_window_q  <= cfg.shared_window[0];
+    end
+  end
+
   // DECODE AND WINDOW
   ak_ingress_decode #(
       .TWO_HOSTS(TWO_HOSTS)
   ) u_decode (
       .clk           (clk),
       .rst_n         (rst_n),
-      .private_window(cfg.private_window[PrivateIndex]),
-      .shared_window (cfg.shared_window[0]),
+      .private_window(private_window_q),
+      .shared_window (shared_window_q),
       .contained     (cfg.contained[SOURCE]),
       .in_valid      (decode_valid),
       .in_ready      (decode_ready),
