@@ -83,6 +83,8 @@ module ak_bias_fill
   logic        [BiasFillBuffers-1:0]                       read_grant;
   logic        [  BiasFillWidth-1:0]                       read_grant_slot;
   logic        [RewriteCountWidth-1:0]                     reads_out;
+  logic        [BiasFillBuffers-1:0][   LineAddrWidth-1:0] slot_address;
+  logic        [  LineAddrWidth-1:0]                       offer_address;
 
   // Every read outstanding or on offer may come back bad and need a
   // write-back entry, so together with the pending write-backs they stay
@@ -129,9 +131,20 @@ module ak_bias_fill
     end
   end
 
+  // Each buffer's address is summed beside the arbitration and the one-hot
+  // grant selects it through an AND-OR, which keeps the adder out of the
+  // round-robin path. An indexed select let synthesis share the adders again.
+  always_comb begin
+    offer_address = '0;
+    for (int slot = 0; slot < BiasFillBuffers; slot++) begin
+      slot_address[slot] = table_address(table_base, line_q[slot]);
+      offer_address = offer_address | (slot_address[slot] & {LineAddrWidth{read_grant[slot]}});
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (offer_load) begin
-      offer_line_q <= table_address(table_base, line_q[read_grant_slot]);
+      offer_line_q <= offer_address;
       base_q[read_grant_slot] <= table_base;
     end
   end
@@ -139,10 +152,6 @@ module ak_bias_fill
   assign rd_valid = offer_valid_q;
   assign rd_id    = offer_slot_q;
   assign rd_line  = offer_line_q;
-
-  logic unused_grant;
-
-  assign unused_grant = ^read_grant;
 
   // CACHE WRITE
   // The line on offer to the cache is registered, which keeps the slot pick
