@@ -73,7 +73,9 @@ requests can wait in their FIFO for tracker entries, for instance as lock
 waiters of a flipping page, and a shared pool would then hold back the
 writeback that the flip's recall waits for. Ready on Req and RwD is taken
 from the FIFO of the class offered, so the path from the opcode input to
-ready is combinational.
+ready is combinational. The push into each FIFO is formed from valid and the
+class alone, and the FIFO gates it with its own ready, so this select does
+not reach the FIFO's write enables.
 
 Ordering
 --------
@@ -101,6 +103,8 @@ Pipelining
 
 The long paths are cut as follows:
 
+- ingress registers its host's windows before the window adders, so a window
+  write reaches decode one cycle later;
 - the line CAM compares in one stage and selects in the next, with a bypass
   for an entry compared in the cycle before;
 - the bias answer is registered in the bias unit, so the link decision and

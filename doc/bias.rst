@@ -168,11 +168,13 @@ A buffer is allocated for one table line and goes through ``FillRead``
 (read to issue), ``FillWait`` (read outstanding) and ``FillData`` (bias bits
 held). Reads are issued one a cycle from a registered offer, picked round
 robin. The offer holds the read's address, and the buffer keeps the table
-base it was read at. ``rd_id`` is the buffer number and comes back with the
-data. Poison or an error on the read turns every bit of the line to host,
-queues an ``ElogBiasRead`` report with the DPA that was read and pushes a
-write-back of that DPA (see Write-backs). The buffer then goes on as with
-good data.
+base it was read at. The address of each buffer is summed in parallel with
+the arbitration and the one-hot grant selects one of them, which keeps the
+adder out of series with the read hold and the round robin. ``rd_id`` is the
+buffer number and comes back with the data. Poison or an error on the read
+turns every bit of the line to host, queues an ``ElogBiasRead`` report with
+the DPA that was read and pushes a write-back of that DPA (see Write-backs).
+The buffer then goes on as with good data.
 
 A flip updates the bits of a buffer in ``FillData`` that holds its line, and
 marks a buffer in ``FillWait`` stale. A stale buffer drops its data when it
