@@ -11,7 +11,9 @@ PNR_JOBS ?= 1
 
 include syn/units.mk
 
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow scripts' makefile is written for one job, and stops at its first
+# failure, whatever the call of make pnr asked for.
+PNR_FLOW = $(MAKE) --no-print-directory -j 1 --no-keep-going -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_HOME=$(CURDIR) DESIGN_NAME=$(PNR_MODULE_$*) \
   FLOW_VARIANT=$* WORK_HOME=$(PNR_DIR)/$*/flow OPENROAD_EXE=$(PNR_ROUTER) \
   NUM_CORES=$(PNR_CORES)
