@@ -383,8 +383,6 @@ module ak_tracker_pass
   logic                                            snoop_slot_free;
   logic                                            snoop_load;
   logic       [      NumHosts-1:0][ShareWidth-1:0] outstanding_q;
-  logic       [      NumHosts-1:0]                 host_room;
-  logic       [NumSnoopQueues-1:0]                 queue_fits;
   logic       [NumSnoopQueues-1:0]                 queue_pick;
   logic       [     TurnWidth-1:0]                 snoop_turn_q;
 
@@ -403,73 +401,102 @@ module ak_tracker_pass
     return record;
   endfunction
 
-  always_comb begin
-    snoop_slot_free = !snoop_valid_q || snoop_ready;
-    for (int host = 0; host < NumHosts; host++) begin
-      host_room[host] = outstanding_q[host] +
-          ShareWidth'(snoop_valid_q && snoop_ready && snoop_q.hosts[host]) <
-          ShareWidth'(HostShare);
-    end
-    for (int queue = 0; queue < NumSnoopQueues; queue++) begin
-      logic [NumHosts-1:0] targets;
-      targets = NumHosts'(queue + 1);
-      queue_fits[queue] = snoop_queue_valid[queue] && (targets & ~host_room) == '0;
-    end
-  end
+  // The engine's ready comes late, so the pick is made for both of its
+  // values and the ready only selects one of them at the end.
+  logic [1:0]                     slot_free_if;
+  logic [1:0][NumSnoopQueues-1:0] queue_pick_if;
+  logic [1:0][FilterResultPorts-1:0] bypass_if;
+  snoop_req_t [NumSnoopQueues-1:0] queue_snoop;
+  snoop_req_t [FilterResultPorts-1:0] result_snoop;
+  logic [FilterResultPorts-1:0]   result_fits_queue;  // done, with targets and no queue before it
+  logic [FilterResultPorts-1:0][NumHosts-1:0] result_targets;
 
-  // One queue a cycle, the first that fits counting from the turn
   always_comb begin
-    queue_pick = '0;
-    for (int step = NumSnoopQueues - 1; step >= 0; step--) begin
-      for (int queue = 0; queue < NumSnoopQueues; queue++) begin
-        if ((int'(snoop_turn_q) + step) % NumSnoopQueues == queue && snoop_slot_free &&
-            queue_fits[queue]) begin
-          queue_pick = '0;
-          queue_pick[queue] = 1'b1;
-        end
-      end
-    end
-    snoop_queue_pop = queue_pick;
-  end
-
-  // A snoop decided while its queue is empty is loaded straight from the
-  // pass result when no queue is taken, one port a cycle.
-  always_comb begin
-    snoop_bypass = '0;
-    next_snoop   = '0;
     for (int queue = 0; queue < NumSnoopQueues; queue++) begin
-      if (queue_pick[queue]) begin
-        next_snoop = make_snoop(
-            snoop_queue_entry[queue],
-            entry_req[IndexWidth'(snoop_queue_entry[queue])],
-            entry_snoop_hosts[IndexWidth'(snoop_queue_entry[queue])],
-            entry_snoop_excl[IndexWidth'(snoop_queue_entry[queue])]
-        );
-      end
+      queue_snoop[queue] = make_snoop(
+          snoop_queue_entry[queue],
+          entry_req[IndexWidth'(snoop_queue_entry[queue])],
+          entry_snoop_hosts[IndexWidth'(snoop_queue_entry[queue])],
+          entry_snoop_excl[IndexWidth'(snoop_queue_entry[queue])]
+      );
     end
-    for (int port = FilterResultPorts - 1; port >= 0; port--) begin
-      logic [NumHosts-1:0] targets;
-      logic                queued;
-      targets = result[port].snoop_hosts;
-      queued  = 1'b0;
+    for (int port = 0; port < FilterResultPorts; port++) begin
+      logic queued;
+      result_targets[port] = result[port].snoop_hosts;
+      queued = 1'b0;
       for (int queue = 0; queue < NumSnoopQueues; queue++) begin
-        if (targets == NumHosts'(queue + 1)) begin
+        if (result_targets[port] == NumHosts'(queue + 1)) begin
           queued = snoop_queue_valid[queue];
         end
       end
-      if (snoop_slot_free && queue_pick == '0 && result_done[port] && targets != '0 &&
-          !queued && (targets & ~host_room) == '0) begin
-        snoop_bypass = '0;
-        snoop_bypass[port] = 1'b1;
-        next_snoop = make_snoop(
-            result[port].entry,
-            entry_req[IndexWidth'(result[port].entry)],
-            targets,
-            result[port].snoop_excl
-        );
+      result_fits_queue[port] = result_done[port] && result_targets[port] != '0 && !queued;
+      result_snoop[port] = make_snoop(
+          result[port].entry,
+          entry_req[IndexWidth'(result[port].entry)],
+          result_targets[port],
+          result[port].snoop_excl
+      );
+    end
+  end
+
+  always_comb begin
+    for (int ready = 0; ready < 2; ready++) begin
+      logic [NumHosts-1:0]       room;
+      logic [NumSnoopQueues-1:0] fits;
+      slot_free_if[ready] = !snoop_valid_q || ready == 1;
+      for (int host = 0; host < NumHosts; host++) begin
+        room[host] = outstanding_q[host] +
+            ShareWidth'(snoop_valid_q && ready == 1 && snoop_q.hosts[host]) <
+            ShareWidth'(HostShare);
+      end
+      for (int queue = 0; queue < NumSnoopQueues; queue++) begin
+        logic [NumHosts-1:0] targets;
+        targets = NumHosts'(queue + 1);
+        fits[queue] = snoop_queue_valid[queue] && (targets & ~room) == '0;
+      end
+
+      // One queue a cycle, the first that fits counting from the turn
+      queue_pick_if[ready] = '0;
+      for (int step = NumSnoopQueues - 1; step >= 0; step--) begin
+        for (int queue = 0; queue < NumSnoopQueues; queue++) begin
+          if ((int'(snoop_turn_q) + step) % NumSnoopQueues == queue && slot_free_if[ready] &&
+              fits[queue]) begin
+            queue_pick_if[ready] = '0;
+            queue_pick_if[ready][queue] = 1'b1;
+          end
+        end
+      end
+
+      // A snoop decided while its queue is empty is loaded straight from the
+      // pass result when no queue is taken, one port a cycle.
+      bypass_if[ready] = '0;
+      for (int port = FilterResultPorts - 1; port >= 0; port--) begin
+        if (slot_free_if[ready] && queue_pick_if[ready] == '0 && result_fits_queue[port] &&
+            (result_targets[port] & ~room) == '0) begin
+          bypass_if[ready] = '0;
+          bypass_if[ready][port] = 1'b1;
+        end
       end
     end
-    snoop_load = queue_pick != '0 || snoop_bypass != '0;
+  end
+
+  always_comb begin
+    snoop_slot_free = slot_free_if[snoop_ready];
+    queue_pick      = queue_pick_if[snoop_ready];
+    snoop_bypass    = bypass_if[snoop_ready];
+    snoop_queue_pop = queue_pick;
+    snoop_load      = queue_pick != '0 || snoop_bypass != '0;
+    next_snoop      = '0;
+    for (int queue = 0; queue < NumSnoopQueues; queue++) begin
+      if (queue_pick[queue]) begin
+        next_snoop = queue_snoop[queue];
+      end
+    end
+    for (int port = 0; port < FilterResultPorts; port++) begin
+      if (snoop_bypass[port]) begin
+        next_snoop = result_snoop[port];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin

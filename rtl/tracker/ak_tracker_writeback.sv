@@ -28,8 +28,12 @@ module ak_tracker_writeback
     input logic [NumRetirePorts-1:0]                 wake_valid,
     input logic [NumRetirePorts-1:0][EntryWidth-1:0] wake_entry,
 
-    input logic           [FilterResultPorts-1:0] result_valid,
-    input filter_result_t [FilterResultPorts-1:0] result,
+    // Pass results as the filter drives them, and the device-biased entry
+    // that takes the lowest result slot the filter leaves empty.
+    input logic           [FilterResultPorts-1:0] filter_result_valid,
+    input filter_result_t [FilterResultPorts-1:0] filter_result,
+    input logic                                   device_valid,
+    input logic           [       EntryWidth-1:0] device_entry,
 
     output logic [NumLanes-1:0]                 transparent,
     output logic [NumLanes-1:0]                 solo_valid,
@@ -145,30 +149,37 @@ module ak_tracker_writeback
     end
   end
 
-  // Pass results of this cycle by entry. The filter drives them from flops,
-  // so a candidate's result is found by a reduction beside its own rather
-  // than by a compare after the target's encode.
+  // Pass results of this cycle by entry. The valid bits arrive late and
+  // decide where the device-biased entry goes, so every term is worked out
+  // without them and they only select among the terms at the end of the
+  // decision. A device result is PassDone with no holder to snoop.
+  logic [FilterResultPorts-1:0]               device_slot;  // the device entry takes this slot if it is empty
+  logic [FilterResultPorts-1:0]               result_ok;
+  logic [FilterResultPorts-1:0][NumLanes-1:0] port_keeps;
+  logic [FilterResultPorts-1:0][NumLanes-1:0] port_snoops;
   logic [FilterResultPorts-1:0][TRACKERS-1:0] result_at;
-  logic [NumLanes-1:0][TRACKERS-1:0]          result_keeps_at;
-  logic [NumLanes-1:0][TRACKERS-1:0]          result_snoops_at;
+  logic [TRACKERS-1:0]                        device_at;
 
   always_comb begin
-    result_at        = '0;
-    result_keeps_at  = '0;
-    result_snoops_at = '0;
     for (int port = 0; port < FilterResultPorts; port++) begin
-      for (int entry = 0; entry < TRACKERS; entry++) begin
-        if (result_valid[port] && result[port].entry == EntryWidth'(entry) &&
-            result[port].status inside {PassDone, PassLockedWb}) begin
-          result_at[port][entry] = 1'b1;
-          for (int lane = 0; lane < NumLanes; lane++) begin
-            result_keeps_at[lane][entry] =
-                result[port].status == PassDone && result[port].snoop_excl[lane];
-            result_snoops_at[lane][entry] =
-                result[port].status == PassDone && result[port].snoop_hosts[lane];
-          end
-        end
+      device_slot[port] = device_valid;
+      for (int lower = 0; lower < port; lower++) begin
+        device_slot[port] = device_slot[port] && filter_result_valid[lower];
       end
+      result_ok[port] = filter_result[port].status inside {PassDone, PassLockedWb};
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        port_keeps[port][lane] =
+            filter_result[port].status == PassDone && filter_result[port].snoop_excl[lane];
+        port_snoops[port][lane] =
+            filter_result[port].status == PassDone && filter_result[port].snoop_hosts[lane];
+      end
+      for (int entry = 0; entry < TRACKERS; entry++) begin
+        result_at[port][entry] = result_ok[port] &&
+            filter_result[port].entry == EntryWidth'(entry);
+      end
+    end
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      device_at[entry] = device_entry == EntryWidth'(entry);
     end
   end
 
@@ -194,6 +205,8 @@ module ak_tracker_writeback
     logic                  result_keeps;
     logic                  result_snoops;
     logic [FilterResultPorts-1:0] result_port;
+    logic [FilterResultPorts-1:0] filter_hit;
+    logic                  device_hit;
     candidates = member & open & ~entry_probe;
     active = candidates != '0;
     target = '0;
@@ -237,27 +250,23 @@ module ak_tracker_writeback
     // the writer's host was the exclusive holder, and a second place only if
     // it snoops the writer's host. Either way the target then waits for a
     // snoop answer that comes after the writer's data.
-    result_now    = 1'b0;
+    for (int port = 0; port < FilterResultPorts; port++) begin
+      filter_hit[port] = active ? (candidates & result_at[port]) != '0 :
+          result_ok[port] && filter_result[port].entry == spare_entry;
+    end
+    device_hit = active ? (candidates & device_at) != '0 : device_entry == spare_entry;
+
     result_keeps  = 1'b0;
     result_snoops = 1'b0;
-    result_port   = '0;
     for (int port = 0; port < FilterResultPorts; port++) begin
-      if (result_valid[port] && result[port].entry == spare_entry &&
-          result[port].status inside {PassDone, PassLockedWb}) begin
-        result_now        = 1'b1;
-        result_keeps      = result[port].status == PassDone && result[port].snoop_excl[lane];
-        result_snoops     = result[port].status == PassDone && result[port].snoop_hosts[lane];
-        result_port[port] = 1'b1;
-      end
+      result_port[port] = filter_result_valid[port] ? filter_hit[port] :
+          device_slot[port] && device_hit;
+      result_keeps  = result_keeps ||
+          (filter_result_valid[port] && filter_hit[port] && port_keeps[port][lane]);
+      result_snoops = result_snoops ||
+          (filter_result_valid[port] && filter_hit[port] && port_snoops[port][lane]);
     end
-    if (active) begin
-      for (int port = 0; port < FilterResultPorts; port++) begin
-        result_port[port] = (candidates & result_at[port]) != '0;
-      end
-      result_now    = result_port != '0;
-      result_keeps  = (candidates & result_keeps_at[lane]) != '0;
-      result_snoops = (candidates & result_snoops_at[lane]) != '0;
-    end
+    result_now = result_port != '0;
 
     decision.merge = (lane < HOSTS) && stage_valid[lane] && stage_writeback_q[lane] && found &&
         (!result_now || (second ? result_snoops : result_keeps));
@@ -461,9 +470,11 @@ module ak_tracker_writeback
         judged   = 1'b1;
         decided  = 1'b1;
       end
-      result_hit = 1'b0;
+      result_hit = device_valid && device_entry == slot_owner &&
+          filter_result_valid != '1;
       for (int port = 0; port < FilterResultPorts; port++) begin
-        result_hit = result_hit || (result_valid[port] && result[port].entry == slot_owner);
+        result_hit = result_hit ||
+            (filter_result_valid[port] && filter_result[port].entry == slot_owner);
       end
       land = head_route[lane].merge && !head_route[lane].target_write && !quarantined && !rejected;
       may_land = land;
