@@ -252,7 +252,9 @@ outstanding snoops per host against the same share and loads the register only
 with a snoop that fits, taking the queues in turn. A host that stops answering
 therefore holds up only snoops that include it. A snoop decided while its
 queue is empty loads the register straight from the pass result. Both
-bypasses keep an atomic on a held line within its latency bound.
+bypasses keep an atomic on a held line within its latency bound. The load is
+worked out for both values of the engine's ``req_ready``, which arrives late,
+and the ready selects one of the two.
 
 After its pass each entry waits for the conditions of its next step and takes
 that step when the last of them is met.
@@ -315,7 +317,10 @@ snoop to h still to send or outstanding, or becomes active in this very cycle
 through a wake-up or a same-cycle head on lane 0. A pass of the target decided
 in the same cycle takes a first-place merge only if h was its exclusive
 holder, and a second-place merge only if it snoops h. Such a pass holds the
-target's memory read as for any earlier merge. Each
+target's memory read as for any earlier merge. The link stage works out this
+test for each filter result and for the device-biased entry apart, and the
+filter's result valid bits only select among them at the end, because they
+arrive late and also decide which slot the device-biased entry takes. Each
 target has a second merge place for the host that does not hold the first, so
 a writeback from a host without the line cannot shut out the owner's. The
 target waits for the fills of both merged writers. A merged
