@@ -1,7 +1,9 @@
 # LAYOUT
 # Each unit of syn/units.mk is synthesized alone at the layout size, then
 # placed and routed by the flow scripts of $(FLOW_HOME) with laypnr, and
-# checked by syn/pnr_check.tcl. A unit's folder is $(PNR_DIR)/<unit>.
+# checked by syn/pnr_check.tcl. A unit's folder is $(PNR_DIR)/<unit>. The
+# databases of the steps before the last are deleted once the unit is checked,
+# because the larger units leave several gigabytes of them.
 PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_CONFIG := $(CURDIR)/syn/config.mk
 PNR_CHECK := $(CURDIR)/syn/pnr_check.tcl
@@ -59,4 +61,5 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  > $(PNR_DIR)/$*/check.log 2>&1; status=$$?; \
 	cp $(PNR_DIR)/$*/flow/reports/asap7/$(PNR_MODULE_$*)/$*/pnr_check.txt $(PNR_DIR)/$*/ 2>/dev/null; \
 	if [ -s $(PNR_DIR)/$*/pnr_check.txt ]; then cat $(PNR_DIR)/$*/pnr_check.txt; \
-	else tail -n 20 $(PNR_DIR)/$*/check.log; fi; exit $$status
+	else tail -n 20 $(PNR_DIR)/$*/check.log; fi; \
+	find $(PNR_RESULTS) -name '[1-5]_*.odb' -delete; exit $$status
