@@ -152,6 +152,26 @@ module ak_tracker_alloc
     end
   end
 
+  // QUOTA SETTINGS
+  // The quota and reserve fields are registered before the count arithmetic,
+  // because the configuration port carries a full input delay. A register
+  // write therefore reaches the room flags two cycles late.
+  logic [NumHosts-1:0][EntryWidth:0] quota_min_q;
+  logic [NumHosts-1:0][EntryWidth:0] quota_max_q;
+  logic [EntryWidth:0]               internal_reserve_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quota_min_q        <= '0;
+      quota_max_q        <= '0;
+      internal_reserve_q <= '0;
+    end else begin
+      quota_min_q        <= cfg.quota_min;
+      quota_max_q        <= cfg.quota_max;
+      internal_reserve_q <= cfg.internal_reserve;
+    end
+  end
+
   // BASE COUNTS
   // Counts and free entries with the releases of the second stage applied,
   // from registers alone. The free count rises one cycle after a retirement,
@@ -178,17 +198,17 @@ module ak_tracker_alloc
         held_back = held_back + SignedWidth'(WRITEBACK_RESERVE) -
             SignedWidth'(writeback_base[lane]);
       end
-      below_min[lane] = lane_base[lane] < cfg.quota_min[lane];
+      below_min[lane] = lane_base[lane] < quota_min_q[lane];
       lacking[lane] = '0;
       if (below_min[lane]) begin
-        lacking[lane] = SignedWidth'(cfg.quota_min[lane]) - SignedWidth'(lane_base[lane]);
+        lacking[lane] = SignedWidth'(quota_min_q[lane]) - SignedWidth'(lane_base[lane]);
       end
     end
     internal_base = internal_count_q - CountWidth'(released_internal_q);
-    internal_below_reserve = internal_base < cfg.internal_reserve;
+    internal_below_reserve = internal_base < internal_reserve_q;
     internal_unused = '0;
     if (internal_below_reserve) begin
-      internal_unused = SignedWidth'(cfg.internal_reserve) - SignedWidth'(internal_base);
+      internal_unused = SignedWidth'(internal_reserve_q) - SignedWidth'(internal_base);
     end
     general = free_base - held_back - internal_unused;
     beside_minimums = free_base - held_back - lacking[0] - lacking[1];
@@ -200,8 +220,7 @@ module ak_tracker_alloc
   // allocations only pick one of them. A writeback uses its own reserve and
   // an internal entry the unused part of INT_RESERVE, so neither changes the
   // entries general to the lanes. A release lowers a count two cycles after
-  // the retirement and frees room in the flags a cycle after that. A
-  // register write to a quota or a reserve also takes effect one cycle late.
+  // the retirement and frees room in the flags a cycle after that.
   localparam int unsigned Steps = 5;  // allocations of a cycle, from -1 to 3
   localparam int unsigned StepWidth = $clog2(Steps);
 
@@ -234,8 +253,8 @@ module ak_tracker_alloc
       internal_last_at[step]  = beside_minimums == taken + SignedWidth'(2);
     end
     for (int lane = 0; lane < NumLanes; lane++) begin
-      lane_room_at[lane][0] = lane_base[lane] < cfg.quota_max[lane];
-      lane_room_at[lane][1] = lane_base[lane] + 1'b1 < cfg.quota_max[lane];
+      lane_room_at[lane][0] = lane_base[lane] < quota_max_q[lane];
+      lane_room_at[lane][1] = lane_base[lane] + 1'b1 < quota_max_q[lane];
       writeback_room_at[lane][0] = writeback_lane[lane] &&
           writeback_base[lane] < CountWidth'(WRITEBACK_RESERVE);
       writeback_room_at[lane][1] = writeback_lane[lane] &&
@@ -243,8 +262,8 @@ module ak_tracker_alloc
     end
     internal_limit_at[0] = internal_base < CountWidth'(InternalEntries);
     internal_limit_at[1] = internal_base + 1'b1 < CountWidth'(InternalEntries);
-    internal_reserve_at[0] = internal_base < cfg.internal_reserve;
-    internal_reserve_at[1] = internal_base + 1'b1 < cfg.internal_reserve;
+    internal_reserve_at[0] = internal_base < internal_reserve_q;
+    internal_reserve_at[1] = internal_base + 1'b1 < internal_reserve_q;
   end
 
   always_ff @(posedge clk) begin

@@ -204,19 +204,25 @@ module ak_tracker_chk
     end
   end
 
-  // The tracker compares quota and reserve with registered flags, so a
-  // register write reaches allocation one cycle late. The checks use the
-  // settings of the cycle before.
+  // The tracker registers quota and reserve and compares them with
+  // registered flags, so a register write reaches allocation two cycles
+  // late. The checks use the settings of two cycles before.
+  logic [  NumLanes-1:0][CountWidth-1:0] quota_held_q;
+  logic [  NumLanes-1:0][CountWidth-1:0] min_held_q;
+  logic [CountWidth-1:0]                 reserve_held_q;
   logic [  NumLanes-1:0][CountWidth-1:0] quota_seen_q;
   logic [  NumLanes-1:0][CountWidth-1:0] cfg_seen_min_q;
   logic [CountWidth-1:0]                 reserve_seen_q;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      quota_seen_q[lane]   <= CountWidth'(cfg.quota_max[lane]);
-      cfg_seen_min_q[lane] <= CountWidth'(cfg.quota_min[lane]);
+      quota_held_q[lane]   <= CountWidth'(cfg.quota_max[lane]);
+      min_held_q[lane]     <= CountWidth'(cfg.quota_min[lane]);
+      quota_seen_q[lane]   <= quota_held_q[lane];
+      cfg_seen_min_q[lane] <= min_held_q[lane];
     end
-    reserve_seen_q <= CountWidth'(cfg.internal_reserve);
+    reserve_held_q <= CountWidth'(cfg.internal_reserve);
+    reserve_seen_q <= reserve_held_q;
   end
 
   // RESERVES
