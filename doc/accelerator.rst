@@ -198,16 +198,17 @@ direction, per burst an ID, a count, a head flag and a link, the send and
 recycle queues, per slot a link and its answer, plus the burst records of
 the intake. Only the read data buffer is large enough to map onto macros
 (32 register files of 64 x 64). Synthesized alone at the slow corner with
-the block's constraints, inside its testbench wrapper:
+the block's constraints, as ``make pnr`` does for its layout:
 
 .. csv-table::
    :header: "Figure", "Value"
 
-   "cells", "240,137"
-   "registers", "58,601"
-   "area", "38,357 um2, of which 4,403 um2 macros"
-   "worst setup slack at 2.5 ns", "+66 ps (ideal clock), no failing endpoint"
-   "reset", "-59 ps before buffering, left to the router"
+   "cells", "236,464"
+   "registers", "58,636"
+   "area", "41,044 um2, of which 7,338 um2 macros"
+   "worst setup slack at 2.5 ns, before placement", "-107.8 ps (ideal clock), 8 endpoints of ``u_read_return.slot_q``"
+   "worst setup slack after routing, slow corner", "+75.7 ps"
+   "worst hold slack after routing", "+39.2 ps (slow corner), +19.5 ps (fast corner)"
 
 The first synthesis had the bias table compare on the allocation path
 (-216 ps), which is why the checks now run as the address is taken.
