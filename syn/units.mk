@@ -4,9 +4,10 @@
 # as its own top with the parameters its build gives it, and placed and routed
 # with syn/config.mk and syn/ak_dcoh.sdc. A unit that both builds instantiate
 # with the same parameters is laid out once.
-PNR_UNITS := egress bias bias_split line_buffer operand_buffer amo mem0 mem1 \
-  ingress_1h accel_1h filter_1h snoop_1h tracker_1h regs_1h \
-  ingress0_2h ingress1_2h filter_2h snoop_2h tracker_2h regs_2h
+# Largest first, so that the units running side by side end close together.
+PNR_UNITS := tracker_1h tracker_2h accel_1h line_buffer snoop_2h snoop_1h \
+  filter_1h filter_2h ingress_1h ingress0_2h ingress1_2h bias mem0 mem1 amo \
+  regs_1h regs_2h egress bias_split operand_buffer
 
 PNR_MODULE_egress := ak_host_egress
 PNR_MODULE_bias := ak_bias_unit
