@@ -8,8 +8,9 @@ PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_CONFIG := $(CURDIR)/syn/config.mk
 PNR_CHECK := $(CURDIR)/syn/pnr_check.tcl
 PNR_ROUTER ?= $(shell command -v laypnr)
-PNR_CORES ?= $(shell nproc)
-PNR_JOBS ?= 1
+# Two units at a time, each on half of the cores, as far as 24 GiB holds
+PNR_JOBS ?= 2
+PNR_CORES ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
 
 include syn/units.mk
 
