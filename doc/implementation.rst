@@ -957,6 +957,82 @@ engine's response stage (1H).
 Layout
 ------
 
-``syn/config.mk`` sets up the layout at reduced size (64 trackers, 512 filter sets) with the same
-constraints, the slow and fast corners and the RAM macros. It has not been run yet.
+``make pnr`` lays out the block at the layout size (64 trackers, 512 filter sets, an 8K-entry
+filter) unit by unit. At that size the whole block synthesizes to 942,002 cells in 1H and 857,805
+in 2H, far past the 40,000 cells up to which a block is laid out whole. ``syn/units.mk`` lists 20
+layouts: every unit of both builds with the parameters its build gives it. The units that both
+builds instantiate with the same parameters (host egress, bias unit, bias memory split, line and
+operand buffers, atomic unit and both memory channels) are laid out once. The glue between the
+units in ``ak_dcoh_core`` and ``ak_dcoh_lanes`` holds no register and a handful of gates (the AND
+of the three ``init_done``, the split of atomic old values by source and the tie-offs of lane 1),
+and it is not laid out. The units are not assembled into one layout.
 
+Each unit is synthesized alone at the slow corner with ``syn/ak_dcoh.sdc``, then placed and routed
+by the OpenROAD flow scripts with ``syn/config.mk``, and ``syn/pnr_check.tcl`` reads the final
+database with its extracted parasitics. A unit fails on an unrouted net, on a violation left by
+the detailed router, or on negative setup or hold slack at the slow (WC) or fast (BC) corner.
+The unit's ports carry the block's port budgets, so a path between two units has 70% of the
+period on each side instead of the whole period it has in the block, and a path from a port of a
+unit straight to another of its ports has 40%.
+
+- Core utilization is 40% and placement density 0.55, with a 2 um halo round each macro. The bias
+  memory split has 2,003 pins on 5,032 cells and is laid out at 25%, so its pins fit on the edge.
+- The minimum input delay (30 ps) is counted from the ideal clock edge at the port, while the
+  registers behind the port see the clock tree's insertion delay (about 260 ps at the slow corner
+  in host ingress). Every input port therefore needs about that much padding for hold. The
+  default hold repair stopped at its buffer cap with hold failing by up to 241 ps in host ingress
+  and 47 ps in the operand buffer, so ``syn/hold_repair.tcl`` repeats the hold repair after the
+  clock tree without the cap.
+- The platform's ``fakeregfile_128x64`` left 2,692 violations in the bias unit and 1,450 in the
+  accelerator, all at its pins (its M4 supply straps end 24 nm from its M4 pins). The RAM wrappers
+  no longer choose it, and both units route clean with ``fakeregfile_64x64``.
+- Host ingress, the snoop engine and the bias unit were mended in the RTL on their paths from
+  ports before their layouts (configuration registered in the unit, late valids and readies
+  selected at the end of their cones). The tracker was mended the same way on its merge decision,
+  its snoop pick and its quota settings.
+
+Figures of the last layout of each unit, slack in ps. Cells are those of the unit's synthesis.
+The 18 passing units were laid out by ``make pnr`` after the last change of their RTL (commit
+"Run the flow scripts with one job and without keep-going", and ``regs_2h`` on the commit that
+registered the tracker's quota settings). The 1H tracker row is from a layout of the RTL before
+the tracker's mends, with the same settings but for the hold repair after the clock tree. The
+tracker's layouts of the final RTL were stopped at placement before they finished, and the 2H
+tracker has not been laid out.
+
+=================  =========  ========  ========  ========  ========  ======
+Unit               Cells      Setup WC  Hold WC   Setup BC  Hold BC   Result
+=================  =========  ========  ========  ========  ========  ======
+``accel_1h``         236,464      75.7      39.2     540.7      19.5  pass
+``amo``               35,457     359.9      64.8    1120.7      19.6  pass
+``bias``              44,846     193.2      40.0     616.4      18.6  pass
+``bias_split``         5,032     832.5      33.0     893.5      21.1  pass
+``egress``            10,096     654.3      47.7     807.3      20.9  pass
+``filter_1h``         31,187     540.6      69.2    1184.6      18.5  pass
+``filter_2h``         31,187     566.4      66.7    1204.5      19.7  pass
+``ingress_1h``        76,655     229.7      28.2     606.9      19.1  pass
+``ingress0_2h``       76,383     218.9      37.0     605.7      14.0  pass
+``ingress1_2h``       76,546     124.4      24.3     554.0      20.0  pass
+``line_buffer``      156,260      71.9      62.4     525.4      21.0  pass
+``mem0``              48,059     335.7      59.9    1073.2      18.7  pass
+``mem1``              48,059     335.7      59.9    1073.2      18.7  pass
+``operand_buffer``        310     731.2      91.1     843.7      36.5  pass
+``regs_1h``           16,440     367.0      67.2     712.3      19.5  pass
+``regs_2h``           16,445     305.8      75.0     741.9      23.3  pass
+``snoop_1h``          97,433     146.5      67.6     579.8      19.8  pass
+``snoop_2h``         128,438     216.8      67.8     593.1      19.6  pass
+``tracker_1h``       180,535     -52.2      67.6     453.2      16.6  fail
+``tracker_2h``                                                        not run
+=================  =========  ========  ========  ========  ========  ======
+
+Before placement the final tracker RTL, synthesized alone, has -113.9 ps (1H) and -111.2 ps (2H)
+worst slack, against -166.0 ps and -158.4 ps before the mends. Its worst group in both builds is
+``u_pass.pass_q`` from the filter's ``pass_ready``, through the pick of the bank queues and the
+read of the picked entry's request. The 1H layout of the earlier RTL failed on
+``u_intake.u_bias.u_lists.single_q`` (-52.2 ps), on the output ``bias.resolve_cacheable`` from the
+input ``bias_flip.probe_valid`` (-36.4 ps, port to port), on ``u_pass.pass_q`` (-16.4 ps) and on
+``bias.resolve_page`` (-1.5 ps).
+
+A run of ``make pnr`` over the 20 units took 61 minutes on eight cores, two units at a time on
+three cores each, with up to 4.3 GB of memory for one unit. The 2H tracker and the 2H register
+block stopped in that run on a full disk, because a unit then left up to 6 GB of files. A unit's
+intermediate databases are now deleted once it is checked.
