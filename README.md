@@ -108,7 +108,8 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | Egress sends each message once and makes progress within 4 cycles | proved | bounded to depth 12, no failure | `make formal` |
 | Filter keeps at most one exclusive holder per line | proved | complete for one pass | `make formal` |
 | Memory write side's AW-ahead count stays within 10 (mutant m05) | proved | unbounded, proved by k-induction (the count never passes 8) | `make formal` |
-| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -225.6 ps (1H) and -166.6 ps (2H); see Known issues | `make synth` |
+| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -225.6 ps (1H) and -166.6 ps (2H), before the layout mends, not run again; see Known issues | `make synth` |
+| Layout of every unit, 64 trackers and 512 filter sets, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | 18 of 20 pass; the 1H tracker fails setup by 52.2 ps and the 2H tracker was not laid out; see Known issues | `make pnr` |
 
 Rates are measured over 8,192 cycles with seed 1. `make synth` and `make model` run outside CI. The
 unit figures are in the unit notes, and the synthesis notes in
@@ -126,6 +127,7 @@ make formal    # formal checks of the tracker, egress, filter and memory write s
 make model     # protocol models (outside CI)
 make coverage  # the same tests under Verilator with line, branch and cover point figures
 make synth     # full-size synthesis and timing of both builds (outside CI)
+make pnr       # layout of every unit at the layout size (outside CI)
 ```
 
 The test command is `make test`. `.ci/run` installs the system and Python
@@ -138,12 +140,29 @@ versions, are listed in `tools/README.rst`. The test flow and its time table
 are described in `doc/verification_flow.rst` and the test plan in
 `doc/test_plan.rst`.
 
+## Layout
+
+`make pnr` lays out the block unit by unit at the layout size, 64 trackers
+and 512 filter sets (an 8K-entry filter), because the whole block is about
+940,000 cells (1H) and 860,000 (2H) at that size. `syn/units.mk` lists 20
+layouts, every unit of both builds with its build's parameters, and a unit
+that both builds instantiate alike once. Each unit is synthesized alone with
+the block's `syn/ak_dcoh.sdc`, so its ports carry the block's port budgets,
+then placed and routed with `syn/config.mk` and checked by
+`syn/pnr_check.tcl`: every net routed, no violation left by the router, no
+negative setup or hold slack at the slow and fast corners. The few gates of
+glue between the units (no register) are not laid out, and the units are not
+assembled. `make pnr` runs every unit, prints a table and fails if a unit
+fails. It needs `FLOW_HOME` (the OpenROAD flow scripts), about an hour on
+eight cores and 45 GB of disk. The figures of each unit are in
+`doc/implementation.rst`.
+
 ## Coverage
 
 `make coverage` runs the jobs of the test list on Verilator and counts the
 lines and branches of the design files in `rtl/`. It leaves out the checkers
 (`*_chk.sv`), the bind files and the RAM macro models. The tops are built with
-64 trackers and 512 filter sets, the size that `make pnr` is to lay out, so
+64 trackers and 512 filter sets, the size that `make pnr` lays out, so
 this run is also the reduced-size run of every top-level test module. A test
 stays out of it only where its figure needs the full size, with the reason
 beside its job in `dv/tests/tests.toml`:
@@ -199,7 +218,9 @@ above the pool, and they would fail without those arms.
 ## Known issues
 
 - Neither build meets 400 MHz at the slow corner before placement
-  (`make synth`). The last runs gave -166.6 ps worst and -79.5 ns total
+  (`make synth`). The last runs, before the layout mends of the tracker,
+  the snoop engine, host ingress, the bias unit and the RAM mapping, and not
+  run again since, gave -166.6 ps worst and -79.5 ns total
   negative slack in 30 endpoint groups (2H), and -225.6 ps and -77.3 ns in
   26 groups (1H). Groups whose RTL did not change moved by more than 100 ps
   between runs, mostly through the buffering of nets that reach every entry.
@@ -208,13 +229,23 @@ above the pool, and they would fail without those arms.
   slot count (2H), the accelerator's landing burst (1H) and the bias unit's
   fill and lock registers.
   `doc/implementation.rst` lists the groups of the runs.
-- The tracker synthesized on its own, with the script of `make synth`, has
-  -354.2 ps worst slack. Every failing path starts at an input port of the
+- The tracker synthesized on its own at full size, with the script of
+  `make synth`, had -354.2 ps worst slack before the layout mends, and was
+  not run again since. Every failing path starts at an input port of the
   unit, and in the whole design (`make synth`) the tracker's groups fail by
   109.5 ps (2H) and 51.7 ps (1H) at worst. `doc/implementation.rst` holds
   the runs.
-- The layout target (`make pnr`), the equivalence check of a routed netlist
-  and the gate-level checks are not written.
+- `make pnr` fails on the tracker. Its last layout, of the 1H tracker before
+  the mends of its merge decision, snoop pick and quota settings, missed
+  setup at the slow corner by 52.2 ps (`u_intake.u_bias.u_lists.single_q`,
+  and the port-to-port path from `bias_flip.probe_valid` to
+  `bias.resolve_cacheable` by 36.4 ps). The final tracker RTL, synthesized
+  alone, has -113.9 ps (1H) and -111.2 ps (2H) before placement, worst on
+  `u_pass.pass_q` from the filter's `pass_ready`. Its layouts were stopped
+  before they finished, and the 2H tracker has not been laid out. The other
+  18 layouts pass (`doc/implementation.rst`).
+- The equivalence check of a routed netlist and the gate-level checks are
+  not written.
 - The unit benches (`dv/unit`) still start their clocks high and drive
   reset after the first evaluation, so under Verilator with some random start
   values they may see a clock edge before reset, as the top-level benches did
