@@ -97,8 +97,8 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | 20,000-atomic mix over 64 lines | matches the model | matches | `make test` (`test_atomics`) |
 | Filter capacity, 64 sets, footprint 4,096 lines | final memory matches the model | matches | `make test` (`test_capacity`) |
 | Bad input, 1% mixed into coherent traffic, ten silent snoops, an uncorrectable filter error | no mismatch, every bad message logged, all entries drain | passes in both builds | `make test` (`test_acceptance`) |
-| Line coverage of the design files, 64 trackers and 512 filter sets | 90% | 98.1% (6,516 of 6,641) | `make coverage` |
-| Branch coverage of the design files, 64 trackers and 512 filter sets | 90% | 99.4% (7,489 of 7,537) | `make coverage` |
+| Line coverage of the design files, 64 trackers and 512 filter sets | 90% | 98.2% (6,557 of 6,678) | `make coverage` |
+| Branch coverage of the design files, 64 trackers and 512 filter sets | 90% | 99.4% (7,540 of 7,588) | `make coverage` |
 | Cover point bins of the test plan (covergroups) | every bin hit | 90 of 90 | `make coverage` |
 | Sampled cover point bins of the testbench (cocotb-coverage) | every reachable bin hit | 138 of 138, none listed unreachable | `make coverage` |
 | Mutants, one-line faults drawn across the units | 30 killed or proved, at most two waived | 29 killed, 1 bounded by a proof (m05), none waived | `make mutants` |
@@ -194,19 +194,19 @@ Figures of the last `make coverage` run, per folder of `rtl/`:
 |---|---|---|
 | accel | 545 of 553 (98.6%) | 543 of 543 (100%) |
 | amo | 328 of 328 (100%) | 393 of 393 (100%) |
-| bias | 1,097 of 1,098 (99.9%) | 1,296 of 1,299 (99.8%) |
+| bias | 1,102 of 1,103 (99.9%) | 1,301 of 1,304 (99.8%) |
 | buffer | 47 of 47 (100%) | 58 of 59 (98.3%) |
-| common | 92 of 181 (50.8%) | 106 of 110 (96.4%) |
+| common | 92 of 177 (52.0%) | 106 of 110 (96.4%) |
 | core | 16 of 16 (100%) | 17 of 17 (100%) |
 | egress | 97 of 97 (100%) | 127 of 127 (100%) |
 | filter | 421 of 438 (96.1%) | 470 of 481 (97.7%) |
-| ingress | 348 of 348 (100%) | 393 of 395 (99.5%) |
+| ingress | 355 of 355 (100%) | 401 of 403 (99.5%) |
 | mem | 263 of 263 (100%) | 323 of 323 (100%) |
 | pkg | 4 of 4 (100%) | none |
 | regs | 208 of 208 (100%) | 242 of 245 (98.8%) |
-| snoop | 515 of 517 (99.6%) | 600 of 604 (99.3%) |
-| tracker | 2,535 of 2,543 (99.7%) | 2,921 of 2,941 (99.3%) |
-| all design files | 6,516 of 6,641 (98.1%) | 7,489 of 7,537 (99.4%) |
+| snoop | 525 of 527 (99.6%) | 616 of 620 (99.4%) |
+| tracker | 2,554 of 2,562 (99.7%) | 2,943 of 2,963 (99.3%) |
+| all design files | 6,557 of 6,678 (98.2%) | 7,540 of 7,588 (99.4%) |
 
 The lines of `rtl/common` that are never counted as run are functions that
 only compute parameters. Two of the branches missed in `rtl/regs` are the
