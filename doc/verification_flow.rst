@@ -277,18 +277,20 @@ the peak memory of every build and job. CI therefore passes
 ``TIMEOUT_SCALE=2``, which doubles the wall-clock time-out of every job of
 both pools.
 
-The last whole run took 33 minutes on eight cores with nothing beside it
-(``make test`` 21 minutes and ``make coverage`` 17 minutes side by side,
-``make mutants`` 6 and ``make formal`` 6), and ended with
-``507 passed, 0 failed``. A run of fewer tests with a synthesis run beside
+The last whole run took 47 minutes on eight cores with nothing beside it
+(``make test`` 31 minutes and ``make coverage`` 29 minutes side by side,
+``make mutants`` 11 and ``make formal`` 4), and ended with
+``507 passed, 0 failed``. An earlier whole run on the same kind of machine
+had taken 33 minutes. A run of fewer tests with a synthesis run beside
 it had taken 57 minutes on the same machine. Before the tests were made cheaper it took 181 minutes on two,
 against the 120 that CI is given.
 ``.ci/run`` reads the core count, and below six cores it leaves out
 ``make coverage`` and ``make mutants``. A two-core CI therefore runs
 ``make lint``, ``make elab``, ``make unit-sv``, every test of ``make test``
 at full size and ``make formal``. On the last commit with RTL and test
-changes this took 59 minutes on two cores (``make test`` 49, ``make formal``
-10 and ``make lint`` 4) and ended with ``505 passed, 0 failed``. The reduced-size run and the mutants are left out there, so
+changes before the layout mends this took 59 minutes on two cores (``make test`` 49,
+``make formal`` 10 and ``make lint`` 4) and ended with ``505 passed, 0 failed``. The
+last commit with RTL changes was not run on two cores. The reduced-size run and the mutants are left out there, so
 a two-core run does not check them. Each target left out is printed above
 the final line, as in
 ``make mutants not run: 2 cores, the whole run needs 6 or more``, and is
