@@ -271,11 +271,8 @@ Open points
 - An atomic that returns data needs a free read slot, so with R held off by
   the master, atomics and the writes behind them wait.
 - A ``WLAST`` that disagrees with ``AWLEN`` is not detected.
-- The bias unit is not in the core yet, so accelerator atomics make no page
-  hot and the flip test of ``test_accel_port`` fails until it is.
 - Atomics that return data count against the read lines, so a mix of
   atomics and reads closes ``ARREADY`` before 256 read lines are held.
 - The reorder state costs about 58,000 flops at the default sizes. The two
   send queues and the recycle queue of each order table, 256 entries each,
   are the first candidates for RAM if area matters.
-- Timing is from synthesis only. Placement and routing have not been run.
