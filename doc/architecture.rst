@@ -173,7 +173,11 @@ Arrays above 4,096 bits sit behind ``ak_ram_sp`` and ``ak_ram_1r1w``, which
 tile them onto ASAP7 ``fakeram`` and ``fakeregfile`` macros. Smaller arrays are
 flops. The platform's ``fakeregfile_128x64`` is not used, because its supply
 straps on M4 end 24 nm from its M4 pins and the router cannot reach those
-pins without spacing violations.
+pins without spacing violations. An array deeper than one macro is split into
+banks. In the one-read one-write wrapper each bank takes its read and write
+addresses through gates of its own, which hold them at zero while the address
+selects another bank, so a caller's address loads one gate per bank rather
+than every macro pin of the array.
 
 .. csv-table::
    :header: "Array", "Full size", "Macros"

@@ -61,6 +61,8 @@ module ak_ram_1r1w #(
     logic [           BankW-1:0] read_bank;
     logic [           Banks-1:0] bank_we;
     logic [           Banks-1:0] bank_re;
+    logic [      MacroAddrW-1:0] bank_waddr     [Banks];
+    logic [      MacroAddrW-1:0] bank_raddr     [Banks];
     logic [            RowW-1:0] wdata_row;
     logic [            RowW-1:0] rdata_row      [Banks];
     logic [            RowW-1:0] rdata_selected;
@@ -74,10 +76,18 @@ module ak_ram_1r1w #(
     assign read_bank   = raddr_wide[MacroAddrW+:BankW];
     assign wdata_row   = RowW'(wdata);
 
-    // The register files have a bit write mask, which stays all ones.
+    // Each bank takes its addresses through gates of its own, which hold them
+    // at zero while the address points at another bank. The caller's address
+    // then loads one gate per bank instead of every macro of the array, and
+    // the banks that are not addressed see no address change. The register
+    // files have a bit write mask, which stays all ones.
     for (genvar bank_index = 0; bank_index < Banks; bank_index++) begin : g_bank
       assign bank_we[bank_index] = we && (write_bank == BankW'(bank_index));
       assign bank_re[bank_index] = re && (read_bank == BankW'(bank_index));
+      assign bank_waddr[bank_index] =
+          macro_waddr & {MacroAddrW{write_bank == BankW'(bank_index)}};
+      assign bank_raddr[bank_index] =
+          macro_raddr & {MacroAddrW{read_bank == BankW'(bank_index)}};
 
       for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
         case (Macro)
@@ -85,11 +95,11 @@ module ak_ram_1r1w #(
             fakeregfile_32x46 u_macro (
                 .rclk     (clk),
                 .ren_in   (bank_re[bank_index]),
-                .raddr_in (macro_raddr),
+                .raddr_in (bank_raddr[bank_index]),
                 .rdata_out(rdata_row[bank_index][slice*MacroWidth+:MacroWidth]),
                 .wclk     (clk),
                 .wen_in   (bank_we[bank_index]),
-                .waddr_in (macro_waddr),
+                .waddr_in (bank_waddr[bank_index]),
                 .wdata_in (wdata_row[slice*MacroWidth+:MacroWidth]),
                 .wmask_in ({MacroWidth{1'b1}})
             );
@@ -99,11 +109,11 @@ module ak_ram_1r1w #(
             fakeregfile_64x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (bank_re[bank_index]),
-                .raddr_in (macro_raddr),
+                .raddr_in (bank_raddr[bank_index]),
                 .rdata_out(rdata_row[bank_index][slice*MacroWidth+:MacroWidth]),
                 .wclk     (clk),
                 .wen_in   (bank_we[bank_index]),
-                .waddr_in (macro_waddr),
+                .waddr_in (bank_waddr[bank_index]),
                 .wdata_in (wdata_row[slice*MacroWidth+:MacroWidth]),
                 .wmask_in ({MacroWidth{1'b1}})
             );
