@@ -100,6 +100,19 @@ module ak_accel_intake
   logic      [     WriteWidth-1:0]                      amo_entry;
   logic      [     WriteWidth-1:0]                      write_index;
 
+  // RECORD READS
+  typedef struct packed {
+    logic                       returns_data;
+    logic [ReadWidth-1:0]       burst;
+    logic [SlotWidth-1:0]       slot;
+    logic [LineOffsetWidth-1:0] offset;
+  } partner_t;
+
+  partner_t                                             trk_partner;
+  partner_t                                             amo_partner;
+  partner_t                                             local_partner;
+  partner_t                                             partner;
+
   // LAND
   land_e                                                land_q;
   logic      [      SlotWidth-1:0]                      land_slot_q;
@@ -190,10 +203,23 @@ module ak_accel_intake
   assign amo_entry   = amo_rsp.tag[WriteWidth-1:0];
   assign write_index = amo_ready ? amo_entry : (write_local_ready ? write_local_entry : trk_entry);
 
+  // The grant comes late from the tracker's response valid, so the records
+  // are read at each source's entry ahead of it and the grant only selects.
+  always_comb begin
+    trk_partner   = '{returns_data_q[trk_entry], partner_burst_q[trk_entry],
+                      partner_slot_q[trk_entry], partner_offset_q[trk_entry]};
+    amo_partner   = '{returns_data_q[amo_entry], partner_burst_q[amo_entry],
+                      partner_slot_q[amo_entry], partner_offset_q[amo_entry]};
+    local_partner = '{returns_data_q[write_local_entry], partner_burst_q[write_local_entry],
+                      partner_slot_q[write_local_entry], partner_offset_q[write_local_entry]};
+  end
+
+  assign partner       = amo_ready ? amo_partner : (write_local_ready ? local_partner : trk_partner);
+
   always_comb begin
     next_land       = LandNone;
-    next_slot       = partner_slot_q[write_index];
-    next_burst      = partner_burst_q[write_index];
+    next_slot       = partner.slot;
+    next_burst      = partner.burst;
     next_poison     = 1'b0;
     next_resp       = RespOkay;
     next_write      = 1'b0;
@@ -214,7 +240,7 @@ module ak_accel_intake
       next_write_resp = amo_rsp.poison ? RespSlvErr : RespOkay;
       next_poison     = amo_rsp.poison;
       next_resp       = amo_rsp.poison ? RespSlvErr : RespOkay;
-      if (returns_data_q[write_index]) begin
+      if (partner.returns_data) begin
         next_land = LandValue;
       end
     end else if (read_local_ready) begin
@@ -224,7 +250,7 @@ module ak_accel_intake
       next_write      = 1'b1;
       next_write_resp = write_local_resp;
       next_resp       = RespSlvErr;
-      if (write_local_atomic && returns_data_q[write_index]) begin
+      if (write_local_atomic && partner.returns_data) begin
         next_land = LandValue;
       end
     end
@@ -260,7 +286,7 @@ module ak_accel_intake
       land_burst_q      <= next_burst;
       land_poison_q     <= next_poison;
       land_resp_q       <= next_resp;
-      land_offset_q     <= partner_offset_q[write_index];
+      land_offset_q     <= partner.offset;
       land_entry_q      <= next_entry;
       land_write_resp_q <= next_write_resp;
     end
