@@ -594,7 +594,10 @@ Synthesis
 The unit with its wrapper (``tb_bias``, full size) was synthesized at the
 slow corner for 400 MHz with the block's constraints, which give every port
 30% of the period, with the script and settings of ``make synth``. The table
-compares the unit before and after the write-back queue.
+compares the unit before and after the write-back queue. Both runs mapped the
+cache onto ``fakeregfile_128x64``, which the RAM wrappers no longer choose;
+the unit's figures on the current mapping are those of its layout in the
+implementation notes (Layout).
 
 =====================  ========  ========
 Bias unit              Before    After

@@ -107,6 +107,83 @@ with its coherence and bias logic, the snoop filter (4,096 sets of 16 ways in 8 
 macros), the back-invalidate engine, the bias unit, the memory channels, the line and operand
 buffers, the atomic unit, the register block and, in 1H, the accelerator port.
 
+Current RTL
+~~~~~~~~~~~
+
+``make synth`` of the RTL as it stands (``SYNTH_THREADS=4``). Both runs had the clock in reach.
+
+=====================  ============  ============
+Figure                 2H            1H
+=====================  ============  ============
+Cells                  1,314,585     1,332,164
+Registers              191,531       210,353
+Area (um2)             316,440       322,944
+Macro area (um2)       139,098       142,230
+RAM macros             198           195
+Worst slack (ps)       -113.0        -160.1
+Total negative (ps)    -56,635       -47,933
+Failing groups         9             14
+Estimated slack (ps)   +15           +3
+Worst reset path (ps)  -291.1        -235.5
+Run time (CPU, s)      1,154.0       1,103.2
+Peak memory (MiB)      4,361         4,441
+=====================  ============  ============
+
+Each bank of a register-file array takes its addresses through gates of its own (see the
+architecture note, RAMs), so no lookup address drives the macro pins of a whole array, and no
+group ends at a macro pin. The accelerator's intake reads its write records at the entry of each
+source ahead of the grant.
+
+The 2H build:
+
+=================================================  =========  ==========  ======
+Endpoint group                                     Endpoints  Worst (ps)  Cells
+=================================================  =========  ==========  ======
+``u_snoop.g_host.u_tags.u_free.count_q``                   2      -113.0     35
+``u_snoop.g_host.u_tags.u_free.number_q``                553       -91.0     30
+``u_snoop.g_host.u_tags.u_free.number_q``                463       -88.7     30
+``u_tracker.u_output.u_queues.head_q``                    13       -74.0     43
+``u_snoop.g_host.u_slots.number_q``                        8       -61.7     38
+``u_snoop.g_host.u_tags.u_free.count_q``                   2       -60.1     35
+``u_bias.u_fill.mask_q``                                  17       -30.1     40
+``u_snoop.g_host.u_slots.number_q``                       16       -22.5     36
+``u_tracker.u_entries.tail``                               1       -21.1     44
+=================================================  =========  ==========  ======
+
+The snoop engine's tag free lists, slot numbers and the tracker's resource queue heads fail from
+the response stage's registered entry (``r1_entry_q``), the bias fill mask from the bias cache's
+staged set and the tracker's entry tails from the wake stage.
+
+The 1H build:
+
+====================================================  =========  ==========  ======
+Endpoint group                                        Endpoints  Worst (ps)  Cells
+====================================================  =========  ==========  ======
+``u_bias.u_fill.mask_q``                                    510      -160.1     49
+``u_bias.u_lock.state_q``                                     8      -117.9     50
+``u_bias.u_lock.page_q``                                    112       -99.0     49
+``u_bias.u_fill.state_q``                                    12       -97.5     51
+``u_filter.u_lock.poll_clear_q``                              1       -88.0     41
+``u_bias.u_fill.joins_q``                                     4       -80.2     48
+``u_bias.u_fill.line_q``                                    154       -76.2     46
+``u_bias.u_fill.written_q``                                   1       -45.5     50
+``u_lanes.g_accel.u_accel.read_lines_q``                      2       -24.9     34
+``u_bias.u_fill.stale_q``                                     3       -23.5     50
+``u_bias.resolve_page_q``                                     4       -19.0     43
+``u_tracker.u_output.u_queues.head_q``                        1       -13.4     46
+``u_bias.u_lock.joins_q``                                     2       -12.0     49
+``u_tracker.u_intake.u_bias.u_lists.pending_req_q``           1       -11.3     45
+====================================================  =========  ==========  ======
+
+In 1H the bias unit's fill and lock registers fail from the bias cache's staged set, the filter's
+lock from its own state, the accelerator's read line count from the ``ARADDR`` port, the bias
+resolve page and the tracker's bias lists from the sequencer's state, and the resource queue heads
+from the snoop engine's response stage. The 1H run warned, as the 1H run before this RTL did, that
+a read of ``held_still`` in the snoop engine's response stage can pass the end of its one-entry
+array. The 2H run gave no warning.
+
+The subsections below are records of earlier runs, each on the RTL of its time.
+
 Merged RTL
 ~~~~~~~~~~
 

@@ -108,7 +108,7 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | Egress sends each message once and makes progress within 4 cycles | proved | bounded to depth 12, no failure | `make formal` |
 | Filter keeps at most one exclusive holder per line | proved | complete for one pass | `make formal` |
 | Memory write side's AW-ahead count stays within 10 (mutant m05) | proved | unbounded, proved by k-induction (the count never passes 8) | `make formal` |
-| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -225.6 ps (1H) and -166.6 ps (2H), before the layout mends, not run again; see Known issues | `make synth` |
+| Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -160.1 ps (1H) and -113.0 ps (2H); see Known issues | `make synth` |
 | Layout of every unit, 64 trackers and 512 filter sets, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | 18 of 20 pass; the 1H tracker fails setup by 52.2 ps and the 2H tracker was not laid out; see Known issues | `make pnr` |
 
 Rates are measured over 8,192 cycles with seed 1. `make synth` and `make model` run outside CI. The
@@ -218,22 +218,18 @@ above the pool, and they would fail without those arms.
 ## Known issues
 
 - Neither build meets 400 MHz at the slow corner before placement
-  (`make synth`). The last runs, before the layout mends of the tracker,
-  the snoop engine, host ingress, the bias unit and the RAM mapping, and not
-  run again since, gave -166.6 ps worst and -79.5 ns total
-  negative slack in 30 endpoint groups (2H), and -225.6 ps and -77.3 ns in
-  26 groups (1H). Groups whose RTL did not change moved by more than 100 ps
-  between runs, mostly through the buffering of nets that reach every entry.
-  The worst group of the last runs, in both builds, is the bias unit's fill
-  mask from the bias cache's staged set, followed by the snoop engine's
-  slot count (2H), the accelerator's landing burst (1H) and the bias unit's
-  fill and lock registers.
-  `doc/implementation.rst` lists the groups of the runs.
+  (`make synth`): 1H has -160.1 ps worst and -47.9 ns total negative slack
+  in 14 endpoint groups, and 2H -113.0 ps and -56.6 ns in 9 groups. The
+  worst 1H groups are the bias unit's fill and lock registers from the bias
+  cache's staged set, and the worst 2H groups the snoop engine's tag free
+  lists from its response stage. Groups whose RTL did not change have moved
+  by more than 100 ps between runs, mostly through the buffering of nets that
+  reach every entry. `doc/implementation.rst` lists the groups.
 - The tracker synthesized on its own at full size, with the script of
   `make synth`, had -354.2 ps worst slack before the layout mends, and was
   not run again since. Every failing path starts at an input port of the
   unit, and in the whole design (`make synth`) the tracker's groups fail by
-  109.5 ps (2H) and 51.7 ps (1H) at worst. `doc/implementation.rst` holds
+  74.0 ps (2H) and 13.4 ps (1H) at worst. `doc/implementation.rst` holds
   the runs.
 - `make pnr` fails on the tracker. Its last layout, of the 1H tracker before
   the mends of its merge decision, snoop pick and quota settings, missed
