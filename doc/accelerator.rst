@@ -203,12 +203,12 @@ the block's constraints, as ``make pnr`` does for its layout:
 .. csv-table::
    :header: "Figure", "Value"
 
-   "cells", "236,464"
+   "cells", "235,101"
    "registers", "58,636"
-   "area", "41,044 um2, of which 7,338 um2 macros"
-   "worst setup slack at 2.5 ns, before placement", "-107.8 ps (ideal clock), 8 endpoints of ``u_read_return.slot_q``"
-   "worst setup slack after routing, slow corner", "+75.7 ps"
-   "worst hold slack after routing", "+39.2 ps (slow corner), +19.5 ps (fast corner)"
+   "area", "41,014 um2, of which 7,338 um2 macros"
+   "worst setup slack at 2.5 ns, before placement", "+134.8 ps (ideal clock)"
+   "worst setup slack after routing, slow corner", "+28.2 ps"
+   "worst hold slack after routing", "+32.1 ps (slow corner), +18.2 ps (fast corner)"
 
 The first synthesis had the bias table compare on the allocation path
 (-216 ps), which is why the checks now run as the address is taken.

@@ -1068,20 +1068,15 @@ unit straight to another of its ports has 40%.
   selected at the end of their cones). The tracker was mended the same way on its merge decision,
   its snoop pick and its quota settings.
 
-Figures of the last layout of each unit, slack in ps. Cells are those of the unit's synthesis.
-The 18 passing units were laid out by ``make pnr`` after the last change of their RTL (commit
-"Run the flow scripts with one job and without keep-going", and ``regs_2h`` on the commit that
-registered the tracker's quota settings). The 1H tracker row is from a layout of the RTL before
-the tracker's mends, with the same settings but for the hold repair after the clock tree. The
-tracker's layouts of the final RTL were stopped at placement before they finished, and the 2H
-tracker has not been laid out.
+Figures of the layout of each unit by ``make pnr`` on the current RTL, slack in ps. Cells are
+those of the unit's synthesis. Every unit routed with no unrouted net and no router violation.
 
 =================  =========  ========  ========  ========  ========  ======
 Unit               Cells      Setup WC  Hold WC   Setup BC  Hold BC   Result
 =================  =========  ========  ========  ========  ========  ======
-``accel_1h``         236,464      75.7      39.2     540.7      19.5  pass
+``accel_1h``         235,101      28.2      32.1     561.9      18.2  pass
 ``amo``               35,457     359.9      64.8    1120.7      19.6  pass
-``bias``              44,846     193.2      40.0     616.4      18.6  pass
+``bias``              45,087     124.1      68.0     602.7      20.6  pass
 ``bias_split``         5,032     832.5      33.0     893.5      21.1  pass
 ``egress``            10,096     654.3      47.7     807.3      20.9  pass
 ``filter_1h``         31,187     540.6      69.2    1184.6      18.5  pass
@@ -1097,19 +1092,15 @@ Unit               Cells      Setup WC  Hold WC   Setup BC  Hold BC   Result
 ``regs_2h``           16,445     305.8      75.0     741.9      23.3  pass
 ``snoop_1h``          97,433     146.5      67.6     579.8      19.8  pass
 ``snoop_2h``         128,438     216.8      67.8     593.1      19.6  pass
-``tracker_1h``       180,535     -52.2      67.6     453.2      16.6  fail
-``tracker_2h``                                                        not run
+``tracker_1h``       179,603       6.0      65.9     501.1      18.9  pass
+``tracker_2h``       210,122     -38.6      63.7     468.1      18.9  fail
 =================  =========  ========  ========  ========  ========  ======
 
-Before placement the final tracker RTL, synthesized alone, has -113.9 ps (1H) and -111.2 ps (2H)
-worst slack, against -166.0 ps and -158.4 ps before the mends. Its worst group in both builds is
-``u_pass.pass_q`` from the filter's ``pass_ready``, through the pick of the bank queues and the
-read of the picked entry's request. The 1H layout of the earlier RTL failed on
-``u_intake.u_bias.u_lists.single_q`` (-52.2 ps), on the output ``bias.resolve_cacheable`` from the
-input ``bias_flip.probe_valid`` (-36.4 ps, port to port), on ``u_pass.pass_q`` (-16.4 ps) and on
-``bias.resolve_page`` (-1.5 ps).
+The 2H tracker misses setup at the slow corner by 38.6 ps (-119.9 ps total), from the input port
+``filter.result`` into the bias lists' members (``u_intake.u_bias.member_q``). Before placement
+the tracker, synthesized alone, has -113.9 ps (1H) and -111.2 ps (2H) worst slack, worst on
+``u_pass.pass_q`` from the filter's ``pass_ready``.
 
-A run of ``make pnr`` over the 20 units took 61 minutes on eight cores, two units at a time on
-three cores each, with up to 4.3 GB of memory for one unit. The 2H tracker and the 2H register
-block stopped in that run on a full disk, because a unit then left up to 6 GB of files. A unit's
-intermediate databases are now deleted once it is checked.
+A run of ``make pnr`` over the 20 units took 49 minutes on eight cores, two units at a time on
+four cores each, and left 21 GB of files. A unit's intermediate databases are deleted once it is
+checked.

@@ -109,7 +109,7 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | Filter keeps at most one exclusive holder per line | proved | complete for one pass | `make formal` |
 | Memory write side's AW-ahead count stays within 10 (mutant m05) | proved | unbounded, proved by k-induction (the count never passes 8) | `make formal` |
 | Worst slack at 400 MHz, full size, slow corner, before placement | 0 ps or more | -160.1 ps (1H) and -113.0 ps (2H); see Known issues | `make synth` |
-| Layout of every unit, 64 trackers and 512 filter sets, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | 18 of 20 pass; the 1H tracker fails setup by 52.2 ps and the 2H tracker was not laid out; see Known issues | `make pnr` |
+| Layout of every unit, 64 trackers and 512 filter sets, slow and fast corners | every net routed, no router violation, no negative setup or hold slack | 19 of 20 pass; the 2H tracker fails setup by 38.6 ps; see Known issues | `make pnr` |
 
 Rates are measured over 8,192 cycles with seed 1. `make synth` and `make model` run outside CI. The
 unit figures are in the unit notes, and the synthesis notes in
@@ -153,8 +153,8 @@ then placed and routed with `syn/config.mk` and checked by
 negative setup or hold slack at the slow and fast corners. The few gates of
 glue between the units (no register) are not laid out, and the units are not
 assembled. `make pnr` runs every unit, prints a table and fails if a unit
-fails. It needs `FLOW_HOME` (the OpenROAD flow scripts), about an hour on
-eight cores and 45 GB of disk. The figures of each unit are in
+fails. It needs `FLOW_HOME` (the OpenROAD flow scripts), about 50 minutes
+on eight cores and 45 GB of disk while it runs. The figures of each unit are in
 `doc/implementation.rst`.
 
 ## Coverage
@@ -231,15 +231,10 @@ above the pool, and they would fail without those arms.
   unit, and in the whole design (`make synth`) the tracker's groups fail by
   74.0 ps (2H) and 13.4 ps (1H) at worst. `doc/implementation.rst` holds
   the runs.
-- `make pnr` fails on the tracker. Its last layout, of the 1H tracker before
-  the mends of its merge decision, snoop pick and quota settings, missed
-  setup at the slow corner by 52.2 ps (`u_intake.u_bias.u_lists.single_q`,
-  and the port-to-port path from `bias_flip.probe_valid` to
-  `bias.resolve_cacheable` by 36.4 ps). The final tracker RTL, synthesized
-  alone, has -113.9 ps (1H) and -111.2 ps (2H) before placement, worst on
-  `u_pass.pass_q` from the filter's `pass_ready`. Its layouts were stopped
-  before they finished, and the 2H tracker has not been laid out. The other
-  18 layouts pass (`doc/implementation.rst`).
+- `make pnr` fails on the 2H tracker, which misses setup at the slow corner
+  by 38.6 ps (-119.9 ps total), from the input `filter.result` into the bias
+  lists' members (`u_intake.u_bias.member_q`). The other 19 layouts pass, the
+  1H tracker by 6.0 ps (`doc/implementation.rst`).
 - The equivalence check of a routed netlist and the gate-level checks are
   not written.
 - The unit benches (`dv/unit`) still start their clocks high and drive
