@@ -277,9 +277,9 @@ the peak memory of every build and job. CI therefore passes
 ``TIMEOUT_SCALE=2``, which doubles the wall-clock time-out of every job of
 both pools.
 
-The last whole run took 47 minutes on eight cores with nothing beside it
-(``make test`` 31 minutes and ``make coverage`` 29 minutes side by side,
-``make mutants`` 11 and ``make formal`` 4), and ended with
+The last whole run took 50 minutes on eight cores with nothing beside it
+(``make test`` 33 minutes and ``make coverage`` 32 minutes side by side,
+``make mutants`` 12 and ``make formal`` 4), and ended with
 ``507 passed, 0 failed``. An earlier whole run on the same kind of machine
 had taken 33 minutes. A run of fewer tests with a synthesis run beside
 it had taken 57 minutes on the same machine. Before the tests were made cheaper it took 181 minutes on two,

@@ -97,8 +97,8 @@ with one note per large unit (`doc/filter.rst`, `doc/snoop_engine.rst`,
 | 20,000-atomic mix over 64 lines | matches the model | matches | `make test` (`test_atomics`) |
 | Filter capacity, 64 sets, footprint 4,096 lines | final memory matches the model | matches | `make test` (`test_capacity`) |
 | Bad input, 1% mixed into coherent traffic, ten silent snoops, an uncorrectable filter error | no mismatch, every bad message logged, all entries drain | passes in both builds | `make test` (`test_acceptance`) |
-| Line coverage of the design files, 64 trackers and 512 filter sets | 90% | 98.2% (6,557 of 6,678) | `make coverage` |
-| Branch coverage of the design files, 64 trackers and 512 filter sets | 90% | 99.4% (7,540 of 7,588) | `make coverage` |
+| Line coverage of the design files, 64 trackers and 512 filter sets | 90% | 98.2% (6,565 of 6,686) | `make coverage` |
+| Branch coverage of the design files, 64 trackers and 512 filter sets | 90% | 99.4% (7,549 of 7,597) | `make coverage` |
 | Cover point bins of the test plan (covergroups) | every bin hit | 90 of 90 | `make coverage` |
 | Sampled cover point bins of the testbench (cocotb-coverage) | every reachable bin hit | 138 of 138, none listed unreachable | `make coverage` |
 | Mutants, one-line faults drawn across the units | 30 killed or proved, at most two waived | 29 killed, 1 bounded by a proof (m05), none waived | `make mutants` |
